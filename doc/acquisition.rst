@@ -56,3 +56,19 @@ at most ``2L``, and a job asking for more is refused with PSLVERR.
 A snapshot-valid bit with the snapshot's band and ``T0`` is cleared by reset
 and by an aborted capture. A job that asks to reuse the snapshot captures a
 new one unless a valid snapshot of its own band is held.
+
+2.4 Decimator
+-------------
+
+The decimator in ``dwk_fe`` runs continuously on the band and with the SHIFT
+that the running job selects, and on band 0 with SHIFT 0 while no job runs.
+Input sample ``t`` of the band has the level ``x(t) = 2c + 1``. Pair ``m``
+covers the input samples ``15m`` to ``15m + 14`` and gives two outputs:
+
+- ``A = 2 * (x(15m) + ... + x(15m + 6)) + x(15m + 7)``;
+- ``B = x(15m + 7) + 2 * (x(15m + 8) + ... + x(15m + 14))``.
+
+Each output ``v`` is requantized to the code
+``c' = min(max(floor(v / 2^(SHIFT + 1)), -8), 7)``, which stands for the level
+``2c' + 1``. With ``T0 = 15 * m0``, snapshot sample ``2j`` is output A of pair
+``m0 + j`` and snapshot sample ``2j + 1`` is output B of that pair.

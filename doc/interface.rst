@@ -75,7 +75,7 @@ with no wait state. Forwarded registers (Section 4.3 to 4.5) complete within
 32 cycles, and PREADY is then driven in the cycle in which the owning unit
 answers. PSLVERR is returned, and the access has no effect, for an unmapped
 address (including band 1 in build S and the not-yet-built units listed in
-Section 7), a write to a read-only register, a locked staging register, a
+Section 10), a write to a read-only register, a locked staging register, a
 command register (COMMIT, SLEW, EPOCH_CTRL, PPS_CTRL) written with ``pstrb``
 other than 0xF, and the cases named in the register tables. Reads of unmapped
 addresses return zero, and a read of the write-only COMMIT returns zero. Byte
@@ -113,11 +113,11 @@ Base                  Block                        Served by
 ====================  ===========================  ================================
 0x00000               Global registers             Register unit
 0x01000               Time and measurements        dwk_tm (forwarded)
-0x02000               Acquisition                  dwk_acq (not built, PSLVERR)
-0x03000               Front-end histograms         dwk_fe (not built, PSLVERR)
-0x04000               Code SRAM control            dwk_code (not built, PSLVERR)
+0x02000               Acquisition                  dwk_acq (forwarded)
+0x03000               Front-end histograms         dwk_fe (forwarded)
+0x04000 + b * 0x100   Code SRAM control of band b  dwk_code (forwarded)
 0x10000 + b * 0x4000  Band b                       Register unit and forwarded
-0x40000 + b * 0x8000  Code SRAM window of band b   dwk_code (not built, PSLVERR)
+0x40000 + b * 0x8000  Code SRAM window of band b   dwk_code (forwarded)
 ====================  ===========================  ================================
 
 4. Registers
@@ -174,12 +174,12 @@ Bit  Name               Set by
 12   PPS_FIRED          The rising edge of ``pps_out``
 13   EVENT              An event tag was written to the event FIFO
 14   EVENT_OVERFLOW     An event tag was dropped because the FIFO was full
-15   HIST_READY         Histogram window copied (not built)
-16   ACQ_DONE           Acquisition result written (not built)
-17   ACQ_QUEUE_FULL     Acquisition push to a full queue (not built)
-18   ECC_SINGLE         Code SRAM single-bit error corrected (not built)
-19   ECC_DOUBLE         Code SRAM double-bit error (not built)
-20   CODE_UNDERRUN      Memory-code generator underrun (not built)
+15   HIST_READY         Histogram window copied
+16   ACQ_DONE           Acquisition result written
+17   ACQ_QUEUE_FULL     Acquisition push to a full queue
+18   ECC_SINGLE         Code SRAM single-bit error corrected
+19   ECC_DOUBLE         Code SRAM double-bit error
+20   CODE_UNDERRUN      Memory-code generator underrun
 ===  =================  ======================================================
 
 4.3 Band Registers
@@ -494,7 +494,190 @@ cycle ``j - 1``. Tags go to an event FIFO of eight entries. A tag that finds
 the FIFO full is dropped and EVENT_OVERFLOW is set. Consecutive edges need
 ``event_in`` low for at least two edges in between.
 
-6. Ordering Rules
+6. Acquisition Registers
+========================
+
+The acquisition engine is served by ``dwk_acq`` (base 0x02000). Software
+writes a job into the job registers and pushes it with ACQ_CMD.PUSH, which
+copies the job registers into the job queue of four. The job registers keep
+their values, so a following job needs only its changed fields. Each job ends
+with one result in the result queue of four. The oldest result is read in the
+result registers and removed with ACQ_CMD.POP. The search itself is described
+in the acquisition engine specification (``acquisition.rst``).
+
+===========  ==================  ======  ========================================
+Offset       Name                Access  Description
+===========  ==================  ======  ========================================
+0x000        ACQ_STATUS          RO      [2:0] JOBS waiting in the queue,
+                                         [6:4] RESULTS held, [8] BUSY (a job is
+                                         running), [9] SNAP_VALID,
+                                         [10] SNAP_BAND
+0x004        ACQ_CMD             WO      [0] PUSH, [1] ABORT, [2] POP
+0x008        ACQ_SNAP_T0_LO      RO      T0 of the held snapshot, bits 31:0
+0x00C        ACQ_SNAP_T0_HI      RO      T0 of the held snapshot, bits 63:32
+0x020        ACQ_JOB_CODE        RW      [13:0] LENGTH, [19:16] STAGES,
+                                         [24] MEMORY
+0x024        ACQ_JOB_TAPS        RW      [13:0] TAPS1, [29:16] TAPS2
+0x028        ACQ_JOB_INIT        RW      [13:0] INIT1, [29:16] INIT2
+0x02C        ACQ_JOB_BASE        RW      [11:0] BASE word of a memory code
+0x030        ACQ_JOB_MODE        RW      [0] BAND, [4] BOC, [8] REUSE,
+                                         [15:12] SHIFT of the decimator
+0x034        ACQ_JOB_DOPPLER     RW      Carrier frequency of bin 0 in cycles per
+                                         snapshot sample, times 2^32 (signed)
+0x038        ACQ_JOB_STEP        RW      Frequency step between bins, same unit
+                                         (signed)
+0x03C        ACQ_JOB_BINS        RW      [7:0] BINS, the number of bins
+0x040        ACQ_JOB_HYP         RW      [14:0] FIRST hypothesis, [30:16] COUNT
+0x044        ACQ_JOB_THRESHOLD   RW      [15:0] THRESHOLD, unsigned, 2^-8
+0x048        ACQ_JOB_TAG         RW      [15:0] TAG, returned with the result
+0x060        ACQ_RES_STATUS      RO      [0] VALID, [1] DETECTED, [2] ABORTED,
+                                         [3] BAND, [4] BOC, [31:16] TAG
+0x064        ACQ_RES_MAIN        RO      Main peak power
+0x068        ACQ_RES_SECOND      RO      Second peak power
+0x06C        ACQ_RES_HYP         RO      [14:0] hypothesis and [23:16] bin of
+                                         the main peak
+0x070        ACQ_RES_SECOND_HYP  RO      [14:0] hypothesis of the second peak
+0x074        ACQ_RES_T0_LO       RO      T0 of the job's snapshot, bits 31:0
+0x078        ACQ_RES_T0_HI       RO      T0 of the job's snapshot, bits 63:32
+===========  ==================  ======  ========================================
+
+Job register bits outside the fields are not stored and read as zero. The
+result registers read zero while RESULTS is zero. ACQ_SNAP_T0_LO and
+ACQ_SNAP_T0_HI read zero while SNAP_VALID is clear.
+
+A job names a band and a code of ``L`` chips at 1.023 Mcps, either a Gold code
+(MEMORY clear, STAGES, TAPS and INIT as for a channel generator) or a memory
+code (MEMORY set, base word BASE of the band's code SRAM). Hypothesis ``h``
+(0 to ``2L - 1``) stands for a code phase of ``h / 2`` chips at the snapshot's
+first sample. The job searches the hypotheses FIRST to FIRST + COUNT - 1,
+taken modulo ``2L``, in each of BINS Doppler bins, where bin ``k`` has the
+carrier frequency ``DOPPLER + k * STEP``. BOC selects the BOC(1,1) search and
+REUSE asks for the held snapshot (Section 6.2). A PUSH checks the job, and a
+job that fails any check below is refused:
+
+- BAND below the band count;
+- with MEMORY clear, STAGES 10 to 14, LENGTH 1 to 16,383, TAPS1 and TAPS2
+  with bit STAGES-1 set and no bit at or above STAGES, INIT1 and INIT2 with
+  no bit at or above STAGES;
+- with MEMORY set, LENGTH 1 to 10,230 and ``BASE + ceil(LENGTH / 64)`` at
+  most 4,096;
+- BINS at least 1, COUNT from 1 to ``2L`` and FIRST below ``2L``.
+
+6.1 Commands
+------------
+
+ACQ_CMD must be written with ``pstrb`` 0xF. Its bits act in the order ABORT,
+PUSH, POP. ABORT empties the job queue and ends the running job, whose result
+becomes an ABORTED result (DETECTED clear). The ABORTED result is written to
+the result queue when it has room and dropped when it is full. ABORT with no
+job running only empties the queue. PUSH then copies the job registers into
+the queue, and POP removes the oldest result. The write is refused whole, gets
+PSLVERR and has no effect, when PUSH finds the queue full (after an ABORT in
+the same write) or the job invalid, or when POP finds no result. A PUSH
+refused for a full queue also sets ACQ_QUEUE_FULL.
+
+The engine runs the jobs in the order they were pushed. A job's result is
+written to the result queue when the job ends, and ACQ_DONE is set for every
+result written, aborted ones included. When the result queue is full the
+engine waits with the finished result before starting the next job, so no
+result is lost.
+
+6.2 Snapshot
+------------
+
+A job starts by capturing a snapshot of 16,368 decimated samples of its band,
+unless REUSE is set and SNAP_VALID is set with SNAP_BAND equal to the job's
+band, in which case it searches the held snapshot. The capture starts at the
+first decimator pair boundary (a sample count that is a multiple of 15) at
+least one sample after the job starts, and T0 is that sample count. SHIFT sets
+the decimator's requantization for the capture. When the capture completes,
+SNAP_VALID is set with the job's band and T0. Reset and an ABORT during a
+capture clear SNAP_VALID. An ABORT during the search keeps it.
+
+7. Front-End Histogram Registers
+================================
+
+The magnitude histograms are served by ``dwk_fe`` (base 0x03000). For each
+band, a histogram counts the I and Q codes of every sample in a window by
+magnitude level ``k`` (0 to 7), where level ``k`` holds the codes of magnitude
+``2k + 1``, so a window of ``N`` samples adds ``2N`` counts per band.
+
+===========================  ===========  ======  ================================
+Offset                       Name         Access  Description
+===========================  ===========  ======  ================================
+0x000                        HIST_CTRL    RW      [0] ENABLE
+0x004                        HIST_WINDOW  RW      [23:0] LENGTH in samples
+0x008                        HIST_STATUS  RO      [0] RUNNING, [15:8] WINDOWS
+                                                  completed since reset (mod 256)
+0x040 + 0x20 * b + 4 * k     HIST_COUNT   RO      [24:0] count of level ``k`` of
+                                                  band ``b`` in the last window
+===========================  ===========  ======  ================================
+
+A write to HIST_CTRL or HIST_WINDOW that leaves ENABLE set and LENGTH not zero
+starts a new window with the first tick after the write, and the counts of a
+window in progress are discarded. A window spans LENGTH ticks. At its end the
+counts are copied to HIST_COUNT, HIST_READY is set, WINDOWS advances, and the
+next window starts with the next tick. Clearing ENABLE or writing a LENGTH of
+zero stops the windows, and HIST_COUNT keeps the last copy. RUNNING is set
+while a window is in progress. Reset clears the counts and the copies.
+
+8. Code SRAM Registers
+======================
+
+Each band has a code SRAM of 4,096 words of 64 chips, protected by eight
+SECDED check bits per word and served by that band's ``dwk_code``. Chip ``i``
+of a memory code with base word ``B`` is bit ``i mod 64`` of word
+``B + (i div 64)``, and a chip bit of 1 has the same meaning as a generator
+output bit of 1. After reset each code SRAM is cleared to zero with valid check
+bits, which takes 4,096 cycles. During the clear CODE_STATUS.READY is low and
+every access to the band's code SRAM window gets PSLVERR. The control registers
+of band ``b`` are at 0x04000 + 0x100 * ``b`` and listed below.
+
+======  ====================  ======  ==========================================
+Offset  Name                  Access  Description
+======  ====================  ======  ==========================================
+0x00    CODE_STATUS           RO      [0] READY
+0x04    CODE_SCRUB            RW      [23:0] INTERVAL in cycles between scrub
+                                      reads, 0 stops the scrubber
+0x08    CODE_SCRUB_ADDR       RO      [11:0] next word to be scrubbed
+0x0C    CODE_ECC_SINGLE       RO      [15:0] single-bit errors corrected,
+                                      saturating
+0x10    CODE_ECC_SINGLE_ADDR  RO      [11:0] word of the latest single-bit error
+0x14    CODE_ECC_DOUBLE       RO      [15:0] double-bit errors, saturating
+0x18    CODE_ECC_DOUBLE_ADDR  RO      [11:0] word of the latest double-bit error
+0x1C    CODE_UNDERRUN         RO      [23:0] generator underrun flags, bit
+                                      ``2c`` pilot and ``2c + 1`` data of
+                                      channel ``c``
+0x20    CODE_CLEAR            WO      [0] clears CODE_ECC_SINGLE, [1] clears
+                                      CODE_ECC_DOUBLE, [2] clears CODE_UNDERRUN
+======  ====================  ======  ==========================================
+
+The code SRAM window of band ``b`` is at 0x40000 + 0x8000 * ``b``, with word
+``w`` at offset ``8 * w`` as listed below. Every access to the window must use
+``pstrb`` 0xF for writes, and a partial write gets PSLVERR.
+
+=========  =========  ======  =================================================
+Offset     Name       Access  Description
+=========  =========  ======  =================================================
+8 * w      CODE_LOW   RW      Read: bits 31:0 of word ``w``. Write: held as the
+                              low half of the next word write of the band
+8 * w + 4  CODE_HIGH  RW      Read: bits 63:32 of word ``w``. Write: writes
+                              word ``w`` with this value as bits 63:32, the
+                              held low half as bits 31:0 and fresh check bits
+=========  =========  ======  =================================================
+
+Every read of the code SRAM, by a generator, APB, the acquisition engine or
+the scrubber, is checked. A single-bit error is corrected in the data
+delivered, CODE_ECC_SINGLE counts it, its word is captured and ECC_SINGLE is
+set. A double-bit error is delivered as read, CODE_ECC_DOUBLE counts it, its
+word is captured and ECC_DOUBLE is set. The scrubber reads one word every
+INTERVAL cycles, in address order with wrap. When the word has a single-bit
+error, the corrected word is written back in the slot right after the read,
+and the two form a locked pair that no other access can enter. A generator
+that needs a word it has not received in time sets its CODE_UNDERRUN flag and
+CODE_UNDERRUN, which the design does not reach.
+
+9. Ordering Rules
 =================
 
 The outcome where requests meet on one address or resource is listed below.
@@ -530,10 +713,20 @@ The outcome where requests meet on one address or resource is listed below.
    * - FIFO pop against a push
      - Both take effect.
    * - Code SRAM requests
-     - Channel generators (round robin), then APB, then acquisition, then the scrubber (not built).
+     - Channel generators (round robin), then APB, then acquisition, then the scrubber.
+   * - APB word write against a scrub write-back of the same word
+     - The APB write is served before the scrub read or after the write-back, never between, so the APB data stays.
+   * - Scrub read against a generator read of the same word
+     - The generator is served first. Both get the corrected data.
+   * - ABORT against the end of the running job
+     - Exactly one result is written, the job's own or an ABORTED one, and the order is free.
+   * - ACQ_CMD bits in one write
+     - ABORT, then PUSH, then POP.
+   * - Histogram register write against a window end
+     - The ending window is copied first, then the write starts a new window.
 
-7. Units Not Yet Built
-======================
+10. Units Not Yet Built
+=======================
 
 The acquisition engine, the decimator, the front-end histograms, memory codes
 and the code SRAM with its scrubber are specified by the architecture but not

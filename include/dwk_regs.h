@@ -12,7 +12,7 @@
 #define DWK_TM_BASE                  0x01000u
 #define DWK_ACQ_BASE                 0x02000u
 #define DWK_FE_BASE                  0x03000u
-#define DWK_CODE_CTRL_BASE           0x04000u
+#define DWK_CODE_CTRL_BASE(b)        (0x04000u + 0x100u * (b))
 #define DWK_BAND_BASE(b)             (0x10000u + 0x4000u * (b))
 #define DWK_CODE_RAM_BASE(b)         (0x40000u + 0x8000u * (b))
 
@@ -321,5 +321,106 @@
 #define DWK_R1_CHIP_MASK             0x00003FFFu
 #define DWK_R1_EPOCHS_SHIFT          16u
 #define DWK_R1_EPOCHS_MASK           0xFFFF0000u
+
+/* ===========================================================================
+ * Acquisition registers (offsets from DWK_ACQ_BASE)
+ * =========================================================================== */
+#define DWK_ACQ_STATUS               0x000u
+#define DWK_ACQ_CMD                  0x004u
+#define DWK_ACQ_SNAP_T0_LO           0x008u
+#define DWK_ACQ_SNAP_T0_HI           0x00Cu
+#define DWK_ACQ_JOB_CODE             0x020u
+#define DWK_ACQ_JOB_TAPS             0x024u
+#define DWK_ACQ_JOB_INIT             0x028u
+#define DWK_ACQ_JOB_BASE             0x02Cu
+#define DWK_ACQ_JOB_MODE             0x030u
+#define DWK_ACQ_JOB_DOPPLER          0x034u
+#define DWK_ACQ_JOB_STEP             0x038u
+#define DWK_ACQ_JOB_BINS             0x03Cu
+#define DWK_ACQ_JOB_HYP              0x040u
+#define DWK_ACQ_JOB_THRESHOLD        0x044u
+#define DWK_ACQ_JOB_TAG              0x048u
+#define DWK_ACQ_RES_STATUS           0x060u
+#define DWK_ACQ_RES_MAIN             0x064u
+#define DWK_ACQ_RES_SECOND           0x068u
+#define DWK_ACQ_RES_HYP              0x06Cu
+#define DWK_ACQ_RES_SECOND_HYP       0x070u
+#define DWK_ACQ_RES_T0_LO            0x074u
+#define DWK_ACQ_RES_T0_HI            0x078u
+
+#define DWK_ACQ_STATUS_JOBS_MASK     0x00000007u
+#define DWK_ACQ_STATUS_RESULTS_SHIFT 4u
+#define DWK_ACQ_STATUS_RESULTS_MASK  0x00000070u
+#define DWK_ACQ_STATUS_BUSY          (1u << 8)
+#define DWK_ACQ_STATUS_SNAP_VALID    (1u << 9)
+#define DWK_ACQ_STATUS_SNAP_BAND     (1u << 10)
+#define DWK_ACQ_CMD_PUSH             (1u << 0)
+#define DWK_ACQ_CMD_ABORT            (1u << 1)
+#define DWK_ACQ_CMD_POP              (1u << 2)
+#define DWK_ACQ_MODE_BAND            (1u << 0)
+#define DWK_ACQ_MODE_BOC             (1u << 4)
+#define DWK_ACQ_MODE_REUSE           (1u << 8)
+#define DWK_ACQ_MODE_SHIFT_SHIFT     12u
+#define DWK_ACQ_MODE_SHIFT_MASK      0x0000F000u
+#define DWK_ACQ_BINS_MASK            0x000000FFu
+#define DWK_ACQ_HYP_FIRST_SHIFT      0u
+#define DWK_ACQ_HYP_FIRST_MASK       0x00007FFFu
+#define DWK_ACQ_HYP_COUNT_SHIFT      16u
+#define DWK_ACQ_HYP_COUNT_MASK       0x7FFF0000u
+#define DWK_ACQ_THRESHOLD_MASK       0x0000FFFFu
+#define DWK_ACQ_TAG_MASK             0x0000FFFFu
+#define DWK_ACQ_RES_VALID            (1u << 0)
+#define DWK_ACQ_RES_DETECTED         (1u << 1)
+#define DWK_ACQ_RES_ABORTED          (1u << 2)
+#define DWK_ACQ_RES_BAND             (1u << 3)
+#define DWK_ACQ_RES_BOC              (1u << 4)
+#define DWK_ACQ_RES_TAG_SHIFT        16u
+#define DWK_ACQ_RES_TAG_MASK         0xFFFF0000u
+#define DWK_ACQ_RES_HYP_MASK         0x00007FFFu
+#define DWK_ACQ_RES_BIN_SHIFT        16u
+#define DWK_ACQ_RES_BIN_MASK         0x00FF0000u
+#define DWK_ACQ_JOBS                 4u
+#define DWK_ACQ_RESULTS              4u
+
+/* ===========================================================================
+ * Front-end histogram registers (offsets from DWK_FE_BASE)
+ * =========================================================================== */
+#define DWK_HIST_CTRL                0x000u
+#define DWK_HIST_WINDOW              0x004u
+#define DWK_HIST_STATUS              0x008u
+#define DWK_HIST_COUNT(b, k)         (0x040u + 0x20u * (b) + 4u * (k))
+
+#define DWK_HIST_CTRL_ENABLE         (1u << 0)
+#define DWK_HIST_WINDOW_MASK         0x00FFFFFFu
+#define DWK_HIST_STATUS_RUNNING      (1u << 0)
+#define DWK_HIST_STATUS_WINDOWS_SHIFT 8u
+#define DWK_HIST_STATUS_WINDOWS_MASK 0x0000FF00u
+#define DWK_HIST_COUNT_MASK          0x01FFFFFFu
+#define DWK_HIST_LEVELS              8u
+
+/* ===========================================================================
+ * Code SRAM control (offsets from DWK_CODE_CTRL_BASE(b)) and window
+ * =========================================================================== */
+#define DWK_CODE_STATUS              0x00u
+#define DWK_CODE_SCRUB               0x04u
+#define DWK_CODE_SCRUB_ADDR          0x08u
+#define DWK_CODE_ECC_SINGLE          0x0Cu
+#define DWK_CODE_ECC_SINGLE_ADDR     0x10u
+#define DWK_CODE_ECC_DOUBLE          0x14u
+#define DWK_CODE_ECC_DOUBLE_ADDR     0x18u
+#define DWK_CODE_UNDERRUN            0x1Cu
+#define DWK_CODE_CLEAR               0x20u
+
+#define DWK_CODE_STATUS_READY        (1u << 0)
+#define DWK_CODE_SCRUB_MASK          0x00FFFFFFu
+#define DWK_CODE_ADDR_MASK           0x00000FFFu
+#define DWK_CODE_COUNT_MASK          0x0000FFFFu
+#define DWK_CODE_CLEAR_SINGLE        (1u << 0)
+#define DWK_CODE_CLEAR_DOUBLE        (1u << 1)
+#define DWK_CODE_CLEAR_UNDERRUN      (1u << 2)
+#define DWK_CODE_LOW(w)              (8u * (w))
+#define DWK_CODE_HIGH(w)             (8u * (w) + 4u)
+#define DWK_CODE_WORDS               4096u
+#define DWK_CODE_MEMORY_MAX          10230u
 
 #endif

@@ -4,5 +4,6 @@
 -f rtl/code/code_chk.f
 -f rtl/corr/corr_chk.f
 -f rtl/trk/trk_chk.f
+-f rtl/acq/acq_chk.f
 -f rtl/tm/tm_chk.f
 -f rtl/regs/regs_chk.f

@@ -24,6 +24,17 @@ package dwk_pkg;
   localparam int SEC_MAX = 100;
   localparam int SEC_W = 7;
   localparam int CODE_BASE_W = 12;
+  localparam int CODE_ADDR_W = 12;
+  localparam int CODE_WORDS = 4096;
+  localparam int CODE_WORD_W = 64;
+  localparam int CODE_CHECK_W = 8;
+  localparam int CODE_MEMORY_MAX = 10230;
+  localparam int DEC_CODE_W = 4;
+  localparam int DEC_SHIFT_W = 4;
+  localparam int ACQ_CORRELATORS = 256;
+  localparam int ACQ_SNAPSHOT = 16368;
+  localparam int ACQ_JOBS = 4;
+  localparam int ACQ_RESULTS = 4;
   localparam int WEIGHT_W = 4;
   localparam int SPACING_E_W = 5;
   localparam int SPACING_V_W = 6;
@@ -312,6 +323,50 @@ package dwk_pkg;
   localparam logic [11:0] TM_EVENT_HI = 12'h064;
   localparam logic [11:0] TM_EVENT_PHASE = 12'h068;
   localparam logic [11:0] TM_EVENT_LEVEL = 12'h06C;
+
+  // Acquisition registers (offset within the acquisition block)
+  localparam logic [11:0] ACQ_STATUS = 12'h000;
+  localparam logic [11:0] ACQ_CMD = 12'h004;
+  localparam logic [11:0] ACQ_SNAP_T0_LO = 12'h008;
+  localparam logic [11:0] ACQ_SNAP_T0_HI = 12'h00C;
+  localparam logic [11:0] ACQ_JOB_CODE = 12'h020;
+  localparam logic [11:0] ACQ_JOB_TAPS = 12'h024;
+  localparam logic [11:0] ACQ_JOB_INIT = 12'h028;
+  localparam logic [11:0] ACQ_JOB_BASE = 12'h02C;
+  localparam logic [11:0] ACQ_JOB_MODE = 12'h030;
+  localparam logic [11:0] ACQ_JOB_DOPPLER = 12'h034;
+  localparam logic [11:0] ACQ_JOB_STEP = 12'h038;
+  localparam logic [11:0] ACQ_JOB_BINS = 12'h03C;
+  localparam logic [11:0] ACQ_JOB_HYP = 12'h040;
+  localparam logic [11:0] ACQ_JOB_THRESHOLD = 12'h044;
+  localparam logic [11:0] ACQ_JOB_TAG = 12'h048;
+  localparam logic [11:0] ACQ_RES_STATUS = 12'h060;
+  localparam logic [11:0] ACQ_RES_MAIN = 12'h064;
+  localparam logic [11:0] ACQ_RES_SECOND = 12'h068;
+  localparam logic [11:0] ACQ_RES_HYP = 12'h06C;
+  localparam logic [11:0] ACQ_RES_SECOND_HYP = 12'h070;
+  localparam logic [11:0] ACQ_RES_T0_LO = 12'h074;
+  localparam logic [11:0] ACQ_RES_T0_HI = 12'h078;
+
+  // Histogram registers (offset within the front-end block)
+  localparam logic [11:0] HIST_CTRL = 12'h000;
+  localparam logic [11:0] HIST_WINDOW = 12'h004;
+  localparam logic [11:0] HIST_STATUS = 12'h008;
+  localparam logic [11:0] HIST_COUNT = 12'h040;  // + 0x20 * band + 4 * level
+  localparam int HIST_BAND_STRIDE = 'h20;
+  localparam int HIST_LEVELS = 8;
+
+  // Code SRAM control registers (offset within the band's 0x100 control window)
+  localparam int CODE_CTRL_STRIDE = 'h100;
+  localparam logic [7:0] CODE_STATUS = 8'h00;
+  localparam logic [7:0] CODE_SCRUB = 8'h04;
+  localparam logic [7:0] CODE_SCRUB_ADDR = 8'h08;
+  localparam logic [7:0] CODE_ECC_SINGLE = 8'h0C;
+  localparam logic [7:0] CODE_ECC_SINGLE_ADDR = 8'h10;
+  localparam logic [7:0] CODE_ECC_DOUBLE = 8'h14;
+  localparam logic [7:0] CODE_ECC_DOUBLE_ADDR = 8'h18;
+  localparam logic [7:0] CODE_UNDERRUN = 8'h1C;
+  localparam logic [7:0] CODE_CLEAR = 8'h20;
 
   // ===========================================================================
   // Interrupt causes (IRQ_STATUS bits)

@@ -48,6 +48,11 @@ module dwk_top
   dwk_bus_if #(.PORTS(NUM_BANDS)) band_regs ();
   dwk_bus_if #(.PORTS(1)) loop_regs ();
   dwk_bus_if #(.PORTS(1)) tm_regs ();
+  dwk_bus_if #(.PORTS(1)) acq_regs ();
+  dwk_bus_if #(.PORTS(1)) hist_regs ();
+  dwk_bus_if #(.PORTS(NUM_BANDS)) code_regs ();
+  dwk_dec_if dec_bus ();
+  dwk_fill_if #(.NUM_BANDS(NUM_BANDS)) fill_bus ();
 
   logic                                   strobe_fault;
   logic                                   strobe_skew;
@@ -61,6 +66,12 @@ module dwk_top
   logic                                   pps_fired;
   logic                                   event_tagged;
   logic                                   event_overflow;
+  logic                                   hist_ready;
+  logic                                   acq_done;
+  logic                                   acq_queue_full;
+  logic [NUM_BANDS-1:0]                   ecc_single;
+  logic [NUM_BANDS-1:0]                   ecc_double;
+  logic [NUM_BANDS-1:0]                   code_underrun;
 
   // ===========================================================================
   // Front end
@@ -74,8 +85,11 @@ module dwk_top
       .fe_i        (fe_i),
       .fe_q        (fe_q),
       .time_out    (time_bus),
+      .dec         (dec_bus),
+      .regs        (hist_regs),
       .strobe_fault(strobe_fault),
-      .strobe_skew (strobe_skew)
+      .strobe_skew (strobe_skew),
+      .hist_ready  (hist_ready)
   );
 
   // ===========================================================================
@@ -87,14 +101,19 @@ module dwk_top
         .BAND        (b),
         .NUM_CHANNELS(NUM_CHANNELS)
     ) u_band (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .time_in  (time_bus),
-        .commit   (commit_bus),
-        .loops    (loop_bus),
-        .latch    (latch_bus),
-        .regs     (band_regs),
-        .dump_done(dump_done[b])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .time_in      (time_bus),
+        .commit       (commit_bus),
+        .loops        (loop_bus),
+        .latch        (latch_bus),
+        .regs         (band_regs),
+        .code_regs    (code_regs),
+        .fill         (fill_bus),
+        .dump_done    (dump_done[b]),
+        .ecc_single   (ecc_single[b]),
+        .ecc_double   (ecc_double[b]),
+        .code_underrun(code_underrun[b])
     );
   end
 
@@ -112,6 +131,22 @@ module dwk_top
       .regs     (loop_regs),
       .lock_loss(lock_loss),
       .overrun  (loop_overrun)
+  );
+
+  // ===========================================================================
+  // Acquisition
+  // ===========================================================================
+  dwk_acq #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_acq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_in       (time_bus),
+      .dec           (dec_bus),
+      .fill          (fill_bus),
+      .regs          (acq_regs),
+      .acq_done      (acq_done),
+      .acq_queue_full(acq_queue_full)
   );
 
   // ===========================================================================
@@ -163,6 +198,9 @@ module dwk_top
       .band_regs     (band_regs),
       .loop_regs     (loop_regs),
       .tm_regs       (tm_regs),
+      .acq_regs      (acq_regs),
+      .hist_regs     (hist_regs),
+      .code_regs     (code_regs),
       .strobe_fault  (strobe_fault),
       .strobe_skew   (strobe_skew),
       .dump_done     (dump_done),
@@ -174,7 +212,13 @@ module dwk_top
       .pps_late      (pps_late),
       .pps_fired     (pps_fired),
       .event_tagged  (event_tagged),
-      .event_overflow(event_overflow)
+      .event_overflow(event_overflow),
+      .hist_ready    (hist_ready),
+      .acq_done      (acq_done),
+      .acq_queue_full(acq_queue_full),
+      .ecc_single    (ecc_single),
+      .ecc_double    (ecc_double),
+      .code_underrun (code_underrun)
   );
 
 endmodule

@@ -16,10 +16,16 @@ module dwk_band
            dwk_loop_if                           loops,
            dwk_latch_if.band                     latch,
            dwk_bus_if.slave                      regs,
-    output logic              [NUM_CHANNELS-1:0] dump_done
+           dwk_bus_if.slave                      code_regs,
+           dwk_fill_if.slave                     fill,
+    output logic              [NUM_CHANNELS-1:0] dump_done,
+    output logic                                 ecc_single,
+    output logic                                 ecc_double,
+    output logic                                 code_underrun
 );
 
   dwk_chan_if #(.NUM_CHANNELS(NUM_CHANNELS)) chan ();
+  logic unused_code;
 
   // ===========================================================================
   // Oscillators
@@ -67,5 +73,21 @@ module dwk_band
       .regs     (regs),
       .dump_done(dump_done)
   );
+
+  // ===========================================================================
+  // Code SRAM
+  // ===========================================================================
+  assign code_regs.ack[BAND] = code_regs.req[BAND];
+  assign code_regs.err[BAND] = 1'b1;
+  assign code_regs.rdata[BAND] = '0;
+  assign fill.grant[BAND] = 1'b0;
+  assign fill.valid[BAND] = 1'b0;
+  assign fill.data[BAND] = '0;
+  assign ecc_single = 1'b0;
+  assign ecc_double = 1'b0;
+  assign code_underrun = 1'b0;
+  assign unused_code = ^{
+      fill.req, fill.addr, code_regs.write, code_regs.addr, code_regs.wdata, code_regs.strb
+  };
 
 endmodule

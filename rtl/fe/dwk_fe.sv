@@ -13,8 +13,11 @@ module dwk_fe
     input  logic              [NUM_BANDS-1:0][3:0] fe_i,
     input  logic              [NUM_BANDS-1:0][3:0] fe_q,
            dwk_time_if.source                      time_out,
+           dwk_dec_if.source                       dec,
+           dwk_bus_if.slave                        regs,
     output logic                                   strobe_fault,
-    output logic                                   strobe_skew
+    output logic                                   strobe_skew,
+    output logic                                   hist_ready
 );
 
   localparam int HALF_W = TIME_W / 2;
@@ -34,6 +37,7 @@ module dwk_fe
   logic [   HALF_W-1:0]               high_plus;
   logic [NUM_BANDS-1:0][SAMPLE_W-1:0] sample_i;
   logic [NUM_BANDS-1:0][SAMPLE_W-1:0] sample_q;
+  logic                               unused_hist;
 
   // ===========================================================================
   // Strobe checks
@@ -132,5 +136,19 @@ module dwk_fe
   assign time_out.phase    = phase;
   assign time_out.sample_i = sample_i;
   assign time_out.sample_q = sample_q;
+
+  // ===========================================================================
+  // Decimator and histograms
+  // ===========================================================================
+  assign dec.valid         = 1'b0;
+  assign dec.first         = 1'b0;
+  assign dec.sample_i      = '0;
+  assign dec.sample_q      = '0;
+  assign dec.t_first       = '0;
+  assign regs.ack[0]       = regs.req[0];
+  assign regs.err[0]       = 1'b1;
+  assign regs.rdata[0]     = '0;
+  assign hist_ready        = 1'b0;
+  assign unused_hist       = ^{dec.band, dec.shift, regs.write, regs.addr, regs.wdata, regs.strb};
 
 endmodule

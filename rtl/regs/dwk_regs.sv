@@ -31,6 +31,9 @@ module dwk_regs
     dwk_bus_if.master  band_regs,
     dwk_bus_if.master  loop_regs,
     dwk_bus_if.master  tm_regs,
+    dwk_bus_if.master  acq_regs,
+    dwk_bus_if.master  hist_regs,
+    dwk_bus_if.master  code_regs,
 
     // Interrupt events
     input logic                                   strobe_fault,
@@ -44,7 +47,13 @@ module dwk_regs
     input logic                                   pps_late,
     input logic                                   pps_fired,
     input logic                                   event_tagged,
-    input logic                                   event_overflow
+    input logic                                   event_overflow,
+    input logic                                   hist_ready,
+    input logic                                   acq_done,
+    input logic                                   acq_queue_full,
+    input logic [NUM_BANDS-1:0]                   ecc_single,
+    input logic [NUM_BANDS-1:0]                   ecc_double,
+    input logic [NUM_BANDS-1:0]                   code_underrun
 );
 
   dwk_regs_decode_t                                    decode;
@@ -109,7 +118,10 @@ module dwk_regs
       .access_strb   (access_strb),
       .band_regs     (band_regs),
       .loop_regs     (loop_regs),
-      .tm_regs       (tm_regs)
+      .tm_regs       (tm_regs),
+      .acq_regs      (acq_regs),
+      .hist_regs     (hist_regs),
+      .code_regs     (code_regs)
   );
 
   // ===========================================================================
@@ -226,6 +238,12 @@ module dwk_regs
     cause_set[IRQ_PPS_FIRED]      = pps_fired;
     cause_set[IRQ_EVENT]          = event_tagged;
     cause_set[IRQ_EVENT_OVERFLOW] = event_overflow;
+    cause_set[IRQ_HIST_READY]     = hist_ready;
+    cause_set[IRQ_ACQ_DONE]       = acq_done;
+    cause_set[IRQ_ACQ_QUEUE_FULL] = acq_queue_full;
+    cause_set[IRQ_ECC_SINGLE]     = |ecc_single;
+    cause_set[IRQ_ECC_DOUBLE]     = |ecc_double;
+    cause_set[IRQ_CODE_UNDERRUN]  = |code_underrun;
   end
 
   assign status_clear = local_write && access.target == TARGET_GLOBAL

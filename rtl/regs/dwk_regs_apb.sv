@@ -36,7 +36,10 @@ module dwk_regs_apb
     // Forwarding
     dwk_bus_if.master band_regs,
     dwk_bus_if.master loop_regs,
-    dwk_bus_if.master tm_regs
+    dwk_bus_if.master tm_regs,
+    dwk_bus_if.master acq_regs,
+    dwk_bus_if.master hist_regs,
+    dwk_bus_if.master code_regs
 );
 
   // ===========================================================================
@@ -50,6 +53,7 @@ module dwk_regs_apb
     logic [           4:0] window;
     logic                  band_valid;
     logic                  global_valid;
+    logic [BAND_SEL_W-1:0] code_band;
 
     block                 = address[APB_ADDR_W-1:12];
     global_offset         = {address[11:2], 2'b00};
@@ -59,6 +63,7 @@ module dwk_regs_apb
 
     decode_address.target = TARGET_NONE;
     decode_address.band   = band[0];
+    code_band             = '0;
 
     // Global block
     global_valid          = 1'b0;
@@ -76,6 +81,24 @@ module dwk_regs_apb
       end
     end else if (block == ADDR_TM[APB_ADDR_W-1:12]) begin
       decode_address.target = TARGET_TM;
+    end else if (block == ADDR_ACQ[APB_ADDR_W-1:12]) begin
+      decode_address.target = TARGET_ACQ;
+    end else if (block == ADDR_FE[APB_ADDR_W-1:12]) begin
+      decode_address.target = TARGET_HIST;
+    end else if (block == ADDR_CODE_CTRL[APB_ADDR_W-1:12]) begin
+      // Code SRAM control, one 0x100 window per band
+      code_band = {1'b0, address[8]};
+      decode_address.band = code_band[0];
+      if (address[11:9] == 3'd0 && 32'(code_band) < NUM_BANDS) begin
+        decode_address.target = TARGET_CODE;
+      end
+    end else if (address[APB_ADDR_W-1:16] == ADDR_CODE_RAM[APB_ADDR_W-1:16]) begin
+      // Code SRAM window, 0x8000 per band
+      code_band = {1'b0, address[15]};
+      decode_address.band = code_band[0];
+      if (32'(code_band) < NUM_BANDS) begin
+        decode_address.target = TARGET_CODE;
+      end
     end else if (address[APB_ADDR_W-1:16] == ADDR_BAND[APB_ADDR_W-1:16] && band_valid) begin
       // Band block
       if (offset[13:8] == BAND_STAGE[13:8]) begin
@@ -124,6 +147,9 @@ module dwk_regs_apb
   logic [ NUM_BANDS-1:0] band_req;
   logic                  loop_req;
   logic                  tm_req;
+  logic                  acq_req;
+  logic                  hist_req;
+  logic [ NUM_BANDS-1:0] code_req;
   logic [APB_ADDR_W-1:0] access_addr;
   logic                  global_read_only;
 
@@ -191,16 +217,25 @@ module dwk_regs_apb
       band_req <= '0;
       loop_req <= 1'b0;
       tm_req   <= 1'b0;
+      acq_req  <= 1'b0;
+      hist_req <= 1'b0;
+      code_req <= '0;
     end else if (decode_fire) begin
       for (int b = 0; b < NUM_BANDS; b++) begin
         band_req[b] <= decode.target == TARGET_BAND && 32'(decode.band) == b;
+        code_req[b] <= decode.target == TARGET_CODE && 32'(decode.band) == b;
       end
       loop_req <= decode.target == TARGET_LOOP;
       tm_req   <= decode.target == TARGET_TM;
+      acq_req  <= decode.target == TARGET_ACQ;
+      hist_req <= decode.target == TARGET_HIST;
     end else begin
       band_req <= band_req & ~band_regs.ack;
       loop_req <= loop_req && !loop_regs.ack[0];
       tm_req   <= tm_req && !tm_regs.ack[0];
+      acq_req  <= acq_req && !acq_regs.ack[0];
+      hist_req <= hist_req && !hist_regs.ack[0];
+      code_req <= code_req & ~code_regs.ack;
     end
   end
 
@@ -219,6 +254,21 @@ module dwk_regs_apb
   assign tm_regs.addr    = access_addr;
   assign tm_regs.wdata   = access_wdata;
   assign tm_regs.strb    = access_strb;
+  assign acq_regs.req    = acq_req;
+  assign acq_regs.write  = access_write;
+  assign acq_regs.addr   = access_addr;
+  assign acq_regs.wdata  = access_wdata;
+  assign acq_regs.strb   = access_strb;
+  assign hist_regs.req   = hist_req;
+  assign hist_regs.write = access_write;
+  assign hist_regs.addr  = access_addr;
+  assign hist_regs.wdata = access_wdata;
+  assign hist_regs.strb  = access_strb;
+  assign code_regs.req   = code_req;
+  assign code_regs.write = access_write;
+  assign code_regs.addr  = access_addr;
+  assign code_regs.wdata = access_wdata;
+  assign code_regs.strb  = access_strb;
 
   always_comb begin
     forward_ack   = 1'b0;
@@ -241,6 +291,23 @@ module dwk_regs_apb
       forward_err   = tm_regs.err[0];
       forward_rdata = tm_regs.rdata[0];
     end
+    if (acq_req && acq_regs.ack[0]) begin
+      forward_ack   = 1'b1;
+      forward_err   = acq_regs.err[0];
+      forward_rdata = acq_regs.rdata[0];
+    end
+    if (hist_req && hist_regs.ack[0]) begin
+      forward_ack   = 1'b1;
+      forward_err   = hist_regs.err[0];
+      forward_rdata = hist_regs.rdata[0];
+    end
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (code_req[b] && code_regs.ack[b]) begin
+        forward_ack   = 1'b1;
+        forward_err   = code_regs.err[b];
+        forward_rdata = code_regs.rdata[b];
+      end
+    end
   end
 
   // ===========================================================================
@@ -248,8 +315,9 @@ module dwk_regs_apb
   // ===========================================================================
   // The master holds the access phase while busy, so pready does not wait
   // for psel and penable, which keeps the APB inputs out of its path.
-  assign is_local    = !(access.target inside {TARGET_BAND, TARGET_LOOP, TARGET_TM});
-  assign response    = rst_n && busy && (is_local || forward_ack);
+  assign is_local = !(access.target inside {TARGET_BAND, TARGET_LOOP, TARGET_TM, TARGET_ACQ,
+                                            TARGET_HIST, TARGET_CODE});
+  assign response = rst_n && busy && (is_local || forward_ack);
   assign local_write = response && is_local && access_write && !access_err;
 
   assign pready = response;

@@ -14,10 +14,17 @@ bind dwk_regs dwk_regs_chk #(
     .pslverr(pslverr),
     .decode_fire(decode_fire),
     .decode_local  (!(decode.target inside {dwk_regs_pkg::TARGET_BAND, dwk_regs_pkg::TARGET_LOOP,
-                                             dwk_regs_pkg::TARGET_TM})),
+                                             dwk_regs_pkg::TARGET_TM, dwk_regs_pkg::TARGET_ACQ,
+                                             dwk_regs_pkg::TARGET_HIST, dwk_regs_pkg::TARGET_CODE})),
     .busy(u_apb.busy),
-    .forward_req({tm_regs.req[0], loop_regs.req[0], band_regs.req}),
-    .forward_ack({tm_regs.ack[0], loop_regs.ack[0], band_regs.ack}),
+    .forward_req({
+      code_regs.req, hist_regs.req[0], acq_regs.req[0], tm_regs.req[0], loop_regs.req[0],
+      band_regs.req
+    }),
+    .forward_ack({
+      code_regs.ack, hist_regs.ack[0], acq_regs.ack[0], tm_regs.ack[0], loop_regs.ack[0],
+      band_regs.ack
+    }),
     .forward_addr(band_regs.addr),
     .forward_wdata(band_regs.wdata),
     .forward_strb(band_regs.strb),

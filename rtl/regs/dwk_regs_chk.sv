@@ -21,8 +21,8 @@ module dwk_regs_chk
     input logic                  busy,
 
     // Forwarding
-    input logic [ NUM_BANDS+1:0] forward_req,
-    input logic [ NUM_BANDS+1:0] forward_ack,
+    input logic [2*NUM_BANDS+3:0] forward_req,
+    input logic [2*NUM_BANDS+3:0] forward_ack,
     input logic [APB_ADDR_W-1:0] forward_addr,
     input logic [APB_DATA_W-1:0] forward_wdata,
     input logic [           3:0] forward_strb,

@@ -27,9 +27,7 @@ module dwk_regs_irq
     output logic                                   irq
 );
 
-  // Causes of the units not yet built are never set
-  localparam logic [IRQ_W-1:0] STICKY_CAUSES = IRQ_W'((1 << (IRQ_EVENT_OVERFLOW + 1)) - 1)
-                                             & ~IRQ_W'((1 << IRQ_COMMIT_DONE) - 1);
+  localparam logic [IRQ_W-1:0] STICKY_CAUSES = ~IRQ_W'((1 << IRQ_COMMIT_DONE) - 1);
 
   logic [IRQ_W-1:0] mask;
   logic [IRQ_W-1:0] written;

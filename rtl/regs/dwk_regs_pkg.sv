@@ -8,15 +8,18 @@ package dwk_regs_pkg;
   // ===========================================================================
   // Address decode
   // ===========================================================================
-  typedef enum logic [2:0] {
-    TARGET_NONE          = 3'd0,
-    TARGET_GLOBAL        = 3'd1,
-    TARGET_STAGE         = 3'd2,
-    TARGET_COMMIT        = 3'd3,
-    TARGET_COMMIT_STATUS = 3'd4,
-    TARGET_BAND          = 3'd5,
-    TARGET_LOOP          = 3'd6,
-    TARGET_TM            = 3'd7
+  typedef enum logic [3:0] {
+    TARGET_NONE          = 4'd0,
+    TARGET_GLOBAL        = 4'd1,
+    TARGET_STAGE         = 4'd2,
+    TARGET_COMMIT        = 4'd3,
+    TARGET_COMMIT_STATUS = 4'd4,
+    TARGET_BAND          = 4'd5,
+    TARGET_LOOP          = 4'd6,
+    TARGET_TM            = 4'd7,
+    TARGET_ACQ           = 4'd8,
+    TARGET_HIST          = 4'd9,
+    TARGET_CODE          = 4'd10
   } dwk_regs_target_e;
 
   typedef struct packed {

@@ -13,7 +13,7 @@ module tb_regs #(
   localparam int NUM_CHANNELS = CHANNELS;
   localparam int CYCLE_LIMIT = 300_000;
   localparam int CHECK_CYCLES = 2;
-  localparam int CAUSES = 10;
+  localparam int CAUSES = 16;
   localparam int CAUSE_BIT[CAUSES] = '{
       IRQ_STROBE_FAULT,
       IRQ_STROBE_SKEW,
@@ -24,7 +24,13 @@ module tb_regs #(
       IRQ_PPS_LATE,
       IRQ_PPS_FIRED,
       IRQ_EVENT,
-      IRQ_EVENT_OVERFLOW
+      IRQ_EVENT_OVERFLOW,
+      IRQ_HIST_READY,
+      IRQ_ACQ_DONE,
+      IRQ_ACQ_QUEUE_FULL,
+      IRQ_ECC_SINGLE,
+      IRQ_ECC_DOUBLE,
+      IRQ_CODE_UNDERRUN
   };
 
   typedef enum int {
@@ -35,7 +41,10 @@ module tb_regs #(
     COMMIT_STATUS,
     BAND,
     LOOP,
-    TM
+    TM,
+    ACQ,
+    HIST,
+    CODE
   } target_e;
 
   // ===========================================================================
@@ -98,6 +107,9 @@ module tb_regs #(
   dwk_bus_if #(.PORTS(NUM_BANDS)) band_regs ();
   dwk_bus_if #(.PORTS(1)) loop_regs ();
   dwk_bus_if #(.PORTS(1)) tm_regs ();
+  dwk_bus_if #(.PORTS(1)) acq_regs ();
+  dwk_bus_if #(.PORTS(1)) hist_regs ();
+  dwk_bus_if #(.PORTS(NUM_BANDS)) code_regs ();
 
   logic [APB_ADDR_W-1:0] paddr = '0;
   logic psel = 1'b0;
@@ -123,6 +135,20 @@ module tb_regs #(
   assign cause_in  = cause_random | cause_directed;
   assign dump_done = dump_random | dump_directed;
 
+  // Band causes arrive on band 0 and band 1 in turn
+  logic [NUM_BANDS-1:0] ecc_single;
+  logic [NUM_BANDS-1:0] ecc_double;
+  logic [NUM_BANDS-1:0] code_underrun;
+  logic                 cause_band = 1'b0;
+
+  always @(posedge clk) cause_band <= NUM_BANDS > 1 ? !cause_band : 1'b0;
+
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band_cause
+    assign ecc_single[b]    = cause_in[13] && cause_band == b;
+    assign ecc_double[b]    = cause_in[14] && cause_band == b;
+    assign code_underrun[b] = cause_in[15] && cause_band == b;
+  end
+
   dwk_regs #(
       .NUM_BANDS   (NUM_BANDS),
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -145,6 +171,9 @@ module tb_regs #(
       .band_regs     (band_regs),
       .loop_regs     (loop_regs),
       .tm_regs       (tm_regs),
+      .acq_regs      (acq_regs),
+      .hist_regs     (hist_regs),
+      .code_regs     (code_regs),
       .strobe_fault  (cause_in[0]),
       .strobe_skew   (cause_in[1]),
       .dump_done     (dump_done),
@@ -156,7 +185,13 @@ module tb_regs #(
       .pps_late      (cause_in[6]),
       .pps_fired     (cause_in[7]),
       .event_tagged  (cause_in[8]),
-      .event_overflow(cause_in[9])
+      .event_overflow(cause_in[9]),
+      .hist_ready    (cause_in[10]),
+      .acq_done      (cause_in[11]),
+      .acq_queue_full(cause_in[12]),
+      .ecc_single    (ecc_single),
+      .ecc_double    (ecc_double),
+      .code_underrun (code_underrun)
   );
 
   // ===========================================================================
@@ -164,9 +199,12 @@ module tb_regs #(
   // ===========================================================================
   // Each port answers after zero to five cycles, at random with an error.
   // The request and its fields must hold until the answer.
-  localparam int PORTS = NUM_BANDS + 2;
+  localparam int PORTS = 2 * NUM_BANDS + 4;
   localparam int PORT_LOOP = NUM_BANDS;
   localparam int PORT_TM = NUM_BANDS + 1;
+  localparam int PORT_ACQ = NUM_BANDS + 2;
+  localparam int PORT_HIST = NUM_BANDS + 3;
+  localparam int PORT_CODE = NUM_BANDS + 4;  // + band
 
   logic [PORTS-1:0] port_req;
   logic [PORTS-1:0] port_ack = '0;
@@ -190,6 +228,20 @@ module tb_regs #(
   assign tm_regs.ack[0]      = port_ack[PORT_TM];
   assign tm_regs.err[0]      = port_err[PORT_TM];
   assign tm_regs.rdata[0]    = port_rdata[PORT_TM];
+  assign port_req[PORT_ACQ]  = acq_regs.req[0];
+  assign acq_regs.ack[0]     = port_ack[PORT_ACQ];
+  assign acq_regs.err[0]     = port_err[PORT_ACQ];
+  assign acq_regs.rdata[0]   = port_rdata[PORT_ACQ];
+  assign port_req[PORT_HIST] = hist_regs.req[0];
+  assign hist_regs.ack[0]    = port_ack[PORT_HIST];
+  assign hist_regs.err[0]    = port_err[PORT_HIST];
+  assign hist_regs.rdata[0]  = port_rdata[PORT_HIST];
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_code_port
+    assign port_req[PORT_CODE+b] = code_regs.req[b];
+    assign code_regs.ack[b]      = port_ack[PORT_CODE+b];
+    assign code_regs.err[b]      = port_err[PORT_CODE+b];
+    assign code_regs.rdata[b]    = port_rdata[PORT_CODE+b];
+  end
 
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++) begin
@@ -304,8 +356,8 @@ module tb_regs #(
 
   // Counters for the summary
   int unsigned transfers = 0;
-  int unsigned transfer_kind[8];
-  int unsigned error_kind[8];
+  int unsigned transfer_kind[11];
+  int unsigned error_kind[11];
   int unsigned commits_started = 0;
   int unsigned commits_invalid = 0;
   int unsigned commits_ended = 0;
@@ -353,6 +405,16 @@ module tb_regs #(
       return UNMAPPED;
     end
     if (a < 'h2000) return TM;
+    if (a < 'h3000) return ACQ;
+    if (a < 'h4000) return HIST;
+    if (a < 'h5000) begin
+      band = (a - 'h4000) / 'h100;
+      return band < NUM_BANDS ? CODE : UNMAPPED;
+    end
+    if (a >= 'h40000 && a < 'h50000) begin
+      band = (a - 'h40000) / 'h8000;
+      return band < NUM_BANDS ? CODE : UNMAPPED;
+    end
     if (a < 'h10000 || a >= 'h10000 + NUM_BANDS * 'h4000) return UNMAPPED;
     band   = (a - 'h10000) / 'h4000;
     offset = (a - 'h10000) % 'h4000;
@@ -615,8 +677,15 @@ module tb_regs #(
       first_after_reset = 1'b0;
 
       // Forwarded requests
-      forwarded = m_decoded && m_target inside {BAND, LOOP, TM};
-      port = (m_target == LOOP) ? PORT_LOOP : (m_target == TM) ? PORT_TM : m_band;
+      forwarded = m_decoded && m_target inside {BAND, LOOP, TM, ACQ, HIST, CODE};
+      case (m_target)
+        LOOP:    port = PORT_LOOP;
+        TM:      port = PORT_TM;
+        ACQ:     port = PORT_ACQ;
+        HIST:    port = PORT_HIST;
+        CODE:    port = PORT_CODE + m_band;
+        default: port = m_band;
+      endcase
       for (int p = 0; p < PORTS; p++) begin
         if (port_req[p] && !(forwarded && p == port)) begin
           fail($sformatf("request on port %0d for target %0d", p, m_target));
@@ -635,6 +704,18 @@ module tb_regs #(
           TM:
           {bus_addr, bus_wdata, bus_strb, bus_write} = {
             tm_regs.addr, tm_regs.wdata, tm_regs.strb, tm_regs.write
+          };
+          ACQ:
+          {bus_addr, bus_wdata, bus_strb, bus_write} = {
+            acq_regs.addr, acq_regs.wdata, acq_regs.strb, acq_regs.write
+          };
+          HIST:
+          {bus_addr, bus_wdata, bus_strb, bus_write} = {
+            hist_regs.addr, hist_regs.wdata, hist_regs.strb, hist_regs.write
+          };
+          CODE:
+          {bus_addr, bus_wdata, bus_strb, bus_write} = {
+            code_regs.addr, code_regs.wdata, code_regs.strb, code_regs.write
           };
           default:
           {bus_addr, bus_wdata, bus_strb, bus_write} = {
@@ -1029,7 +1110,7 @@ module tb_regs #(
       4: return band_address(b, 'h100 + $urandom_range(2) * 4);
       5: return band_address(b, 'h800 + c * 'h40 + $urandom_range(15) * 4);
       6: return band_address(b, 'h1000 + c * 'h80 + $urandom_range(31) * 4);
-      7: return APB_ADDR_W'('h2000 + $urandom_range(3) * 'h1000 + $urandom_range(255) * 4);
+      7: return APB_ADDR_W'('h2000 + $urandom_range(2) * 'h1000 + $urandom_range(127) * 4);
       8: return APB_ADDR_W'('h40000 + $urandom_range(1) * 'h8000 + $urandom_range(255) * 4);
       9: return APB_ADDR_W'($urandom);
       default: return APB_ADDR_W'('h020 + $urandom_range(9) * 4);
@@ -1239,8 +1320,10 @@ module tb_regs #(
     // Random traffic with resets in mid-transfer and mid-commit
     $display("tb_regs: random traffic");
     random_causes = 1'b1;
-    write_reg(APB_ADDR_W'('h024), 32'h0000_0F0F);
     for (int round = 0; round < 8; round++) begin
+      write_reg(APB_ADDR_W'('h024), 32'h001F_0F0C);
+      repeat (40) @(posedge clk);
+      write_reg(APB_ADDR_W'('h020), 32'hFFFF_FFFF);
       traffic_stop = 1'b0;
       fork
         random_traffic(100_000);
@@ -1272,14 +1355,27 @@ module tb_regs #(
   task automatic summary();
     static
     string
-    names[8] = '{"unmapped", "global", "staging", "COMMIT", "COMMIT_STATUS", "band", "loops", "tm"};
+    names[11] = '{
+        "unmapped",
+        "global",
+        "staging",
+        "COMMIT",
+        "COMMIT_STATUS",
+        "band",
+        "loops",
+        "tm",
+        "acquisition",
+        "histograms",
+        "code SRAM"
+    };
     $display("tb_regs summary after %0d cycles", cycle);
     require("transfers", transfers, 5000);
     foreach (names[t]) begin
       require($sformatf("transfers to %0s", names[t]), transfer_kind[t], 20);
     end
     require("unmapped errors", error_kind[UNMAPPED], 20);
-    require("forwarded errors", error_kind[BAND] + error_kind[LOOP] + error_kind[TM], 20);
+    require("forwarded errors", error_kind[BAND] + error_kind[LOOP] + error_kind[TM]
+            + error_kind[ACQ] + error_kind[HIST] + error_kind[CODE], 20);
     require("forwarded wait cycles", forwarded_waits, 200);
     require("commits", commits_started, 60);
     require("commits ended", commits_ended, 60);

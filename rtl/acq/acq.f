@@ -1,0 +1,1 @@
+rtl/acq/dwk_acq.sv
