@@ -71,9 +71,39 @@ generator, pilot and data, uses its own ``L``, ``Ls`` and bits.
 2.3 Memory Code
 ---------------
 
-A memory code reads chip ``i`` from bit ``i mod 64`` of code SRAM word
-``BASE + floor(i / 64)``. It is described with the code SRAM in the interface
-specification.
+A memory code of ``L`` chips (1 to 10,230) with base word ``B`` reads chip
+``i`` from bit ``i mod 64`` of code SRAM word ``B + floor(i / 64)``. A chip
+bit has the same meaning as a Gold generator output bit, and the secondary
+code, epochs and replicas follow exactly as for a Gold code. The code SRAM and
+its registers are described in the interface specification.
+
+2.4 Code SRAM Check Bits
+------------------------
+
+Each 72-bit word of the code SRAM holds 64 data bits ``d`` in bits 63:0 and
+eight check bits ``c`` in bits 71:64, forming a Hsiao SECDED code. Every data
+bit ``i`` has an 8-bit column ``h(i)``:
+
+- for ``i`` from 0 to 55, the ``i``-th of the 56 eight-bit values with exactly
+  three bits set, in increasing order (``h(0) = 0x07``, ``h(1) = 0x0B``,
+  ``h(2) = 0x0D``, up to ``h(55) = 0xE0``);
+- for ``i`` from 56 to 63, 0x1F rotated left by ``i - 56`` within eight bits
+  (0x1F, 0x3E, 0x7C, 0xF8, 0xF1, 0xE3, 0xC7, 0x8F).
+
+Check bit ``j`` is the XOR of the data bits ``i`` whose column has bit ``j``
+set, so every row of the code holds 26 data bits. A word of zeros has check
+bits of zero. A read forms the syndrome ``s``, the stored check bits XOR the
+check bits of the data read, and acts on it as listed below.
+
+===============================  ===========================================
+Syndrome ``s``                   Outcome
+===============================  ===========================================
+0                                No error
+``h(i)`` for a data bit ``i``    Single-bit error, data bit ``i`` inverted
+One bit set                      Single-bit error in a check bit, data as
+                                 read
+Any other value                  Double-bit error, data as read
+===============================  ===========================================
 
 3. Numerically Controlled Oscillators
 =====================================

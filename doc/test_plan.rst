@@ -21,6 +21,11 @@ Tests are listed in ``dv/tests.list`` and run by ``make test``. Random tests
 use fixed seeds, and the ``random-init`` variants start every register of the
 named modules from a random value.
 
+Tests that flip code SRAM bits write the simulation model's array of band
+``b`` directly, at ``dwk_top.g_band[b].u_band.u_code.u_sram.u_array.g_flops.memory[w]``
+for word ``w`` (72 bits, check bits in bits 71:64, Section 2.4 of the datapath
+specification).
+
 2. Tests by Feature
 ===================
 
