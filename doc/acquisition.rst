@@ -10,10 +10,6 @@ Dwarka-GNSS Acquisition Engine
 1. Design
 =========
 
-The acquisition engine is not yet built. Its register block (0x02000)
-answers PSLVERR until it is. This page fixes the rules that its design and its
-reference model must follow, so that they can be written apart.
-
 Software pushes job descriptors into a queue of four. A job names the band,
 the code (Gold parameters, or a memory code base and length), a BPSK or
 BOC(1,1) replica, the Doppler window (start, step and number of bins), the
@@ -27,6 +23,12 @@ the snapshot streams through the bin's carrier wipe-off into 256 correlators,
 where correlator ``k`` sees the replica delayed by ``k`` half-chips. A pass
 costs at most 16,668 cycles, so the 8,184 hypotheses of a 4,092-chip code take
 at most 533,376 cycles per bin.
+
+The registers, queues and commands are specified in the interface
+specification (Section 6). This page gives the arithmetic of the search
+exactly, so that a reference model computes the same result registers bit for
+bit. All arithmetic below is exact integer arithmetic unless a width is
+stated, and ``floor`` rounds towards minus infinity.
 
 2. Rules
 ========
@@ -72,3 +74,220 @@ Each output ``v`` is requantized to the code
 ``c' = min(max(floor(v / 2^(SHIFT + 1)), -8), 7)``, which stands for the level
 ``2c' + 1``. With ``T0 = 15 * m0``, snapshot sample ``2j`` is output A of pair
 ``m0 + j`` and snapshot sample ``2j + 1`` is output B of that pair.
+
+3. Snapshot and Replica
+=======================
+
+3.1 Capture
+-----------
+
+A job starts in the cycle in which the engine takes it from the job queue,
+which is the cycle after the PUSH completes when the engine is idle. Let
+``ts`` be the sample count of the latest tick at or before that cycle (0
+before the first tick). The capture takes the first decimator pair whose
+first input sample ``15 * m0`` is greater than ``ts``, so ``T0 = 15 * m0``,
+and the 16,368 outputs that follow without a gap. The snapshot samples
+``n = 0 .. 16,367`` are written as ``sI(n) = 2 * cI'(n) + 1`` and
+``sQ(n) = 2 * cQ'(n) + 1``. The decimator's band and SHIFT are those of the
+job from its start until its result is written or dropped.
+
+A capture overwrites the held snapshot, so SNAP_VALID is cleared when a
+capture starts and set with the job's band and ``T0`` when it completes.
+A job searches the held snapshot without a capture when REUSE is set and
+SNAP_VALID is set with SNAP_BAND equal to the job's band. The result carries
+the ``T0`` of the snapshot that was searched.
+
+3.2 Replica Code
+----------------
+
+The replica code has ``L = LENGTH`` chips ``c(i)``, ``i = 0 .. L - 1``. For a
+Gold job ``c(i)`` is chip ``i`` of the generator of the datapath
+specification (Section 2.1) with the job's STAGES, TAPS and INIT. For a memory
+job ``c(i)`` is bit ``i mod 64`` of word ``BASE + floor(i / 64)`` of the
+band's code SRAM as corrected by its SECDED check, read while the job runs.
+A chip bit of 0 stands for the value ``+1`` and a chip bit of 1 for ``-1``,
+so ``v(i) = 1 - 2 * c(i)``.
+
+3.3 Hypotheses and Replica Phases
+---------------------------------
+
+The replica advances by one quarter chip per snapshot sample, and a
+hypothesis is a half chip. Hypothesis ``h`` (0 to ``2L - 1``) is the code
+phase of ``h / 2`` chips at snapshot sample 0. At snapshot sample ``n`` it
+uses the half chip ``j(h, n) = (h + floor(n / 2)) mod 2L``, that is chip
+``i = floor(j / 2)`` and half ``e = j mod 2`` of that chip, in its quarter
+``u = n mod 2``. The replica values are listed below.
+
+==========================  ================================================
+Replica                     Value at sample ``n``
+==========================  ================================================
+BPSK                        ``rS(h, n) = v(i)``
+BOC(1,1), sine phase        ``rS(h, n) = v(i) * (1 - 2e)``
+BOC(1,1), cosine phase      ``rC(h, n) = v(i) * (1 - 2e) * (1 - 2u)``
+==========================  ================================================
+
+Over one chip the sine phase is (+, +, -, -) and the cosine phase
+(+, -, -, +) times ``v(i)``. A BPSK job has no cosine phase.
+
+4. Carrier Wipe-off
+===================
+
+Bin ``b`` (0 to BINS - 1) has the frequency word
+``F(b) = (DOPPLER + b * STEP) mod 2^32``. The carrier phase of snapshot
+sample ``n`` in bin ``b`` is
+
+``theta(b, n) = (n * F(b)) mod 2^32``,
+
+a 32-bit accumulator that restarts from 0 at sample 0 of every pass. The
+table index is ``k = floor(theta / 2^26)`` and the table is that of the
+channels (datapath specification, Section 5.1):
+
+``COS[k] = floor(6 * cos(2 * pi * (k + 0.5) / 64) + 0.5)``,
+``SIN[k] = floor(6 * sin(2 * pi * (k + 0.5) / 64) + 0.5)``.
+
+The wiped-off sample is
+
+``xI(n) = sI(n) * COS[k] + sQ(n) * SIN[k]``,
+``xQ(n) = sQ(n) * COS[k] - sI(n) * SIN[k]``,
+
+so a bin whose word equals the signal's carrier frequency in cycles per
+snapshot sample times 2^32 removes that carrier, as the channel NCO does with
+the same word. ``|xI|`` and ``|xQ|`` are at most 135, and
+``xI^2 + xQ^2`` at most 18,450.
+
+5. Correlation and Power
+========================
+
+5.1 Partial Sums
+----------------
+
+The code wrap passes hypothesis ``h`` at the sample
+
+``w(h) = 2 * (2L - h)`` for ``h > 0`` and ``w(0) = 4L``,
+
+the first even sample after sample 0 at which ``j(h, n)`` is 0. When
+``w(h)`` is 16,368 or more the second sum is empty. For each replica ``r``
+(``rS``, and ``rC`` for BOC(1,1)) the partial sums are
+
+``I1 = sum(xI(n) * r(h, n))`` and ``Q1 = sum(xQ(n) * r(h, n))`` over
+``0 <= n < min(w(h), 16,368)``,
+
+``I2`` and ``Q2`` the same sums over ``w(h) <= n < 16,368``.
+
+Every sum is exact and below 2^22 in magnitude, so 23 bits signed hold it.
+A code shorter than 4,092 chips wraps more than once in the snapshot, and
+only the first wrap splits the sums.
+
+5.2 Power
+---------
+
+With the sums of replica ``r``,
+
+``P+ = sum over r of (I1 + I2)^2 + (Q1 + Q2)^2``,
+``P- = sum over r of (I1 - I2)^2 + (Q1 - Q2)^2``,
+
+and the power of hypothesis ``h`` in bin ``b`` is
+``P = max(P+, P-)``. A BPSK job sums over ``rS`` only and a BOC(1,1) job
+over ``rS`` and ``rC``. ``P`` is below ``16,368^2 * 18,450 < 2^43``. The
+engine keeps the 32-bit power
+
+``R(b, h) = floor(P / 2^11)``,
+
+and every compare of the peak search and the detection is made on ``R``.
+
+6. Peak Search and Detection
+============================
+
+6.1 Processing Order
+--------------------
+
+The engine searches the bins in the order ``b = 0 .. BINS - 1``. In each bin
+it searches the hypotheses ``h(i) = (FIRST + i) mod 2L`` for
+``i = 0 .. COUNT - 1``, in passes of 256: pass ``p`` holds
+``i = 256p`` to ``min(256p + 255, COUNT - 1)``. The processing order is bin
+first, then ``i``, so hypothesis ``h(i)`` of bin ``b`` comes before
+``h(i')`` of bin ``b'`` when ``b < b'``, or ``b = b'`` and ``i < i'``.
+
+6.2 Main and Second Peak
+------------------------
+
+The main peak is the hypothesis ``h1`` and bin ``b1`` of the largest ``R``
+of the job, the first in processing order among equal values. The second
+peak is the hypothesis ``h2`` of the largest ``R`` of bin ``b1`` among the
+hypotheses of the job at a distance of more than 2 from ``h1`` (Section
+2.2), the first in processing order among equal values. When no hypothesis of
+bin ``b1`` is that far from ``h1``, the second peak power and hypothesis are
+zero.
+
+6.3 Detection
+-------------
+
+The job is detected when
+
+``256 * R(b1, h1) >= THRESHOLD * R2``
+
+with ``R2`` the second peak power, compared as unsigned integers without
+rounding. A THRESHOLD of 256 therefore asks for a main peak at least as large
+as the second.
+
+6.4 Result
+----------
+
+The result registers of a completed job hold the values listed below.
+
+==================  ========================================================
+Register            Value
+==================  ========================================================
+ACQ_RES_STATUS      VALID 1, DETECTED as Section 6.3, ABORTED 0, the job's
+                    BAND, BOC and TAG
+ACQ_RES_MAIN        ``R(b1, h1)``
+ACQ_RES_SECOND      ``R2``
+ACQ_RES_HYP         ``h1`` and ``b1``
+ACQ_RES_SECOND_HYP  ``h2``, or 0 when there is no second peak
+ACQ_RES_T0_LO/HI    ``T0`` of the snapshot searched
+==================  ========================================================
+
+An ABORTED result has VALID 1, DETECTED 0, ABORTED 1, the job's BAND, BOC and
+TAG, and every other field zero.
+
+7. Sequence and Timing
+======================
+
+7.1 Job Sequence
+----------------
+
+A job runs in three steps:
+
+1. The capture (unless the snapshot is reused) and the replica fill start
+   together. A Gold fill takes one cycle per chip. A memory fill reads
+   ``ceil(L / 64)`` words through the band's code SRAM arbiter, below the
+   channel generators and APB.
+2. When both are done, the bins are searched in processing order.
+3. The result is written to the result queue, or waits there while the
+   queue is full. ACQ_STATUS.BUSY is set from the start of the job until its
+   result is written or dropped, and the next job starts in the cycle after.
+
+A capture lasts about 368,280 cycles (4 ms of input), so a Gold fill always
+ends first.
+
+7.2 Passes
+----------
+
+Each pass loads the 256 half chips of its hypotheses into the replica delay
+line in 256 cycles, while the correlators of the previous pass are drained
+one per cycle into the power unit and the peak search. It then streams the
+16,368 samples at one per cycle. The steps of all passes of a job follow one
+another with a gap of a few cycles at most, and one drain ends the job. A
+pass therefore costs at most 16,668 cycles and a bin of 32 passes at most
+533,376.
+
+7.3 Abort
+---------
+
+ABORT ends a running job at once in any step. An ABORT during the capture
+leaves SNAP_VALID clear, and one during the fill or the search keeps the
+snapshot. ABORT does not change the result of a job that has completed its
+search and waits for room in the result queue. That result is written when a
+POP makes room. Code SRAM reads of an aborted memory fill that
+were already granted are received and discarded before the next job's fill
+starts.
