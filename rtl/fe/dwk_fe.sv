@@ -37,7 +37,6 @@ module dwk_fe
   logic [   HALF_W-1:0]               high_plus;
   logic [NUM_BANDS-1:0][SAMPLE_W-1:0] sample_i;
   logic [NUM_BANDS-1:0][SAMPLE_W-1:0] sample_q;
-  logic                               unused_hist;
 
   // ===========================================================================
   // Strobe checks
@@ -140,15 +139,28 @@ module dwk_fe
   // ===========================================================================
   // Decimator and histograms
   // ===========================================================================
-  assign dec.valid         = 1'b0;
-  assign dec.first         = 1'b0;
-  assign dec.sample_i      = '0;
-  assign dec.sample_q      = '0;
-  assign dec.t_first       = '0;
-  assign regs.ack[0]       = regs.req[0];
-  assign regs.err[0]       = 1'b1;
-  assign regs.rdata[0]     = '0;
-  assign hist_ready        = 1'b0;
-  assign unused_hist       = ^{dec.band, dec.shift, regs.write, regs.addr, regs.wdata, regs.strb};
+  dwk_fe_dec #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_dec (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .tick    (tick),
+      .t_now   ({count_high, count_low}),
+      .sample_i(sample_i),
+      .sample_q(sample_q),
+      .dec     (dec)
+  );
+
+  dwk_fe_hist #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_hist (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tick      (tick),
+      .sample_i  (sample_i),
+      .sample_q  (sample_q),
+      .regs      (regs),
+      .hist_ready(hist_ready)
+  );
 
 endmodule

@@ -18,3 +18,18 @@ bind dwk_fe dwk_fe_chk #(
     .strobe_fault(strobe_fault),
     .strobe_skew (strobe_skew)
 );
+
+bind dwk_fe dwk_fe_acq_chk u_fe_acq_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tick          (tick),
+    .position      (u_dec.position),
+    .dec_valid     (dec.valid),
+    .dec_first     (dec.first),
+    .dec_t_first   (dec.t_first),
+    .hist_req      (regs.req[0]),
+    .hist_ack      (regs.ack[0]),
+    .hist_running  (u_hist.running),
+    .hist_remaining(u_hist.remaining),
+    .hist_ready    (hist_ready)
+);

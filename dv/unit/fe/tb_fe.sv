@@ -11,7 +11,7 @@ module tb_fe;
 
   localparam int NUM_BANDS = 2;
   localparam int unsigned TRAFFIC_CYCLES = 60_000;
-  localparam int unsigned CYCLE_LIMIT = 80_000;
+  localparam int unsigned CYCLE_LIMIT = 200_000;
   localparam int unsigned MODE_CYCLES = 2_000;
   localparam int unsigned RESET_ODDS = 4_000;
   localparam int unsigned NEVER = 1_000;
@@ -60,7 +60,16 @@ module tb_fe;
   logic                      strobe_fault;
   logic                      strobe_skew;
 
+  logic                      hist_ready;
+  logic                      dec_band = 1'b0;
+  logic [   DEC_SHIFT_W-1:0] dec_shift = '0;
+
   dwk_time_if #(.NUM_BANDS(NUM_BANDS)) time_bus ();
+  dwk_dec_if dec_bus ();
+  dwk_bus_if #(.PORTS(1)) hist_regs ();
+
+  assign dec_bus.band  = dec_band;
+  assign dec_bus.shift = dec_shift;
 
   dwk_fe #(
       .NUM_BANDS(NUM_BANDS)
@@ -71,8 +80,11 @@ module tb_fe;
       .fe_i        (fe_i),
       .fe_q        (fe_q),
       .time_out    (time_bus),
+      .dec         (dec_bus),
+      .regs        (hist_regs),
       .strobe_fault(strobe_fault),
-      .strobe_skew (strobe_skew)
+      .strobe_skew (strobe_skew),
+      .hist_ready  (hist_ready)
   );
 
   // ===========================================================================
@@ -188,6 +200,268 @@ module tb_fe;
     model_edge();
   end
 
+
+  // ===========================================================================
+  // Decimator and histogram reference
+  // ===========================================================================
+  // Written from the acquisition specification (decimator) and the interface
+  // specification (histograms). Both take the checked sample bus as input.
+  int unsigned dec_position = 0;
+  int dec_sum_i = 0;
+  int dec_sum_q = 0;
+  int dec_pair_band = 0;
+  int unsigned dec_pair_shift = 0;
+  longint unsigned dec_pair_start = 0;
+  logic dec_expect_valid = 1'b0;
+  logic dec_expect_first = 1'b0;
+  int dec_expect_i = 0;
+  int dec_expect_q = 0;
+  longint unsigned dec_expect_t = 0;
+  bit dec_aligned = 1'b1;
+  int unsigned count_dec_outputs = 0;
+  int unsigned count_dec_clamps = 0;
+
+  function automatic int requantize(int value, int unsigned shift);
+    int scaled;
+    scaled = value >>> (shift + 1);
+    if (scaled > 7) begin
+      count_dec_clamps++;
+      return 7;
+    end
+    if (scaled < -8) begin
+      count_dec_clamps++;
+      return -8;
+    end
+    return scaled;
+  endfunction
+
+  function automatic int level(logic [SAMPLE_W-1:0] sample);
+    return int'(signed'(sample));
+  endfunction
+
+  always @(posedge clk) begin
+    if (checking) begin
+      if (dec_bus.valid !== dec_expect_valid) begin
+        fail($sformatf("decimator valid %0b, expected %0b", dec_bus.valid, dec_expect_valid));
+      end else if (dec_expect_valid) begin
+        count_dec_outputs++;
+        if (dec_bus.first !== dec_expect_first || dec_bus.t_first !== dec_expect_t
+            || int'(signed'(dec_bus.sample_i)) != dec_expect_i
+            || int'(signed'(dec_bus.sample_q)) != dec_expect_q) begin
+          fail($sformatf("decimator output %0b %0d %0d %0h, expected %0b %0d %0d %0h",
+                         dec_bus.first, signed'(dec_bus.sample_i), signed'(dec_bus.sample_q),
+                         dec_bus.t_first, dec_expect_first, dec_expect_i, dec_expect_q,
+                         dec_expect_t));
+        end
+        if (dec_aligned && dec_bus.t_first % 15 != 0) begin
+          fail($sformatf("pair starts at %0d, not a multiple of 15", dec_bus.t_first));
+        end
+      end
+    end
+
+    dec_expect_valid = 1'b0;
+    if (!rst_n) begin
+      dec_position = 0;
+    end else if (time_bus.tick) begin
+      int x_i;
+      int x_q;
+      if (dec_position == 0) begin
+        dec_pair_band  = dec_band;
+        dec_pair_shift = dec_shift;
+        dec_pair_start = time_bus.t_now;
+      end
+      x_i = level(time_bus.sample_i[dec_pair_band]);
+      x_q = level(time_bus.sample_q[dec_pair_band]);
+      if (dec_position == 0) begin
+        dec_sum_i = 2 * x_i;
+        dec_sum_q = 2 * x_q;
+      end else if (dec_position == 7) begin
+        dec_expect_valid = 1'b1;
+        dec_expect_first = 1'b1;
+        dec_expect_i = requantize(dec_sum_i + x_i, dec_pair_shift);
+        dec_expect_q = requantize(dec_sum_q + x_q, dec_pair_shift);
+        dec_expect_t = dec_pair_start;
+        dec_sum_i = x_i;
+        dec_sum_q = x_q;
+      end else if (dec_position == 14) begin
+        dec_expect_valid = 1'b1;
+        dec_expect_first = 1'b0;
+        dec_expect_i = requantize(dec_sum_i + 2 * x_i, dec_pair_shift);
+        dec_expect_q = requantize(dec_sum_q + 2 * x_q, dec_pair_shift);
+        dec_expect_t = dec_pair_start;
+      end else begin
+        dec_sum_i += 2 * x_i;
+        dec_sum_q += 2 * x_q;
+      end
+      dec_position = (dec_position + 1) % 15;
+    end
+  end
+
+  // Histogram windows
+  int unsigned hist_counts[NUM_BANDS][HIST_LEVELS];
+  int unsigned hist_copies[NUM_BANDS][HIST_LEVELS];
+  bit hist_enable = 1'b0;
+  int unsigned hist_length = 0;
+  bit hist_running = 1'b0;
+  int unsigned hist_remaining = 0;
+  int unsigned hist_windows = 0;
+  logic hist_expect_ready = 1'b0;
+  int unsigned count_hist_windows = 0;
+
+  function automatic int unsigned magnitude_level(logic [SAMPLE_W-1:0] sample);
+    int value;
+    value = level(sample);
+    return (value < 0 ? -value : value) / 2;
+  endfunction
+
+  task automatic hist_restart_check(int unsigned offset, logic [31:0] written);
+    bit restart;
+    if (offset == HIST_CTRL) hist_enable = written[0];
+    else hist_length = written[23:0];
+    restart = hist_enable && hist_length != 0;
+    hist_running = restart;
+    hist_remaining = hist_length;
+    foreach (hist_counts[b, k]) hist_counts[b][k] = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (checking && hist_ready !== hist_expect_ready) begin
+      fail($sformatf("hist_ready %0b, expected %0b", hist_ready, hist_expect_ready));
+    end
+    hist_expect_ready = 1'b0;
+    if (!rst_n) begin
+      hist_enable = 1'b0;
+      hist_length = 0;
+      hist_running = 1'b0;
+      hist_windows = 0;
+      foreach (hist_counts[b, k]) begin
+        hist_counts[b][k] = 0;
+        hist_copies[b][k] = 0;
+      end
+    end else begin
+      if (time_bus.tick && hist_running) begin
+        for (int b = 0; b < NUM_BANDS; b++) begin
+          hist_counts[b][magnitude_level(time_bus.sample_i[b])]++;
+          hist_counts[b][magnitude_level(time_bus.sample_q[b])]++;
+        end
+        hist_remaining--;
+        if (hist_remaining == 0) begin
+          hist_copies = hist_counts;
+          foreach (hist_counts[b, k]) hist_counts[b][k] = 0;
+          hist_remaining = hist_length;
+          hist_windows++;
+          hist_expect_ready = 1'b1;
+          count_hist_windows++;
+        end
+      end
+      if (hist_regs.req[0] && hist_regs.ack[0] && hist_regs.write && !hist_regs.err[0]) begin
+        hist_restart_check(int'(hist_regs.addr[11:0]), hist_regs.wdata);
+      end
+    end
+  end
+
+  // Register access on the forwarding bus, as the register unit makes it
+  logic [31:0] hist_rdata;
+  logic hist_err;
+
+  initial begin
+    hist_regs.req = '0;
+    hist_regs.write = 1'b0;
+    hist_regs.addr = '0;
+    hist_regs.wdata = '0;
+    hist_regs.strb = '0;
+  end
+
+  task automatic hist_access(bit write, int unsigned offset, logic [31:0] data);
+    @(posedge clk);
+    hist_regs.req   <= 1'b1;
+    hist_regs.write <= write;
+    hist_regs.addr  <= APB_ADDR_W'(ADDR_FE + offset);
+    hist_regs.wdata <= data;
+    hist_regs.strb  <= write ? 4'hF : 4'h0;
+    do @(posedge clk); while (!hist_regs.ack[0]);
+    hist_rdata = hist_regs.rdata[0];
+    hist_err = hist_regs.err[0];
+    hist_regs.req <= 1'b0;
+  endtask
+
+  task automatic hist_check_read(int unsigned offset, logic [31:0] expected, bit expect_err);
+    hist_access(1'b0, offset, '0);
+    if (hist_err !== expect_err || (!expect_err && hist_rdata !== expected)) begin
+      fail($sformatf("histogram read %03h: %0h err %0b, expected %0h err %0b", offset,
+                     hist_rdata, hist_err, expected, expect_err));
+    end
+  endtask
+
+  task automatic hist_check_copies();
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      for (int k = 0; k < HIST_LEVELS; k++) begin
+        hist_check_read(HIST_COUNT + HIST_BAND_STRIDE * b + 4 * k, hist_copies[b][k], 1'b0);
+      end
+    end
+    hist_check_read(HIST_STATUS, {16'b0, 8'(hist_windows), 7'b0, hist_running}, 1'b0);
+  endtask
+
+  task automatic regular_ticks(int unsigned count);
+    repeat (count) begin
+      fe_strobe <= '1;
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        fe_i[band] <= 4'($urandom);
+        fe_q[band] <= 4'($urandom);
+      end
+      @(posedge clk);
+      fe_strobe <= '0;
+      @(posedge clk);
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic decimator_and_histograms();
+    // Band and shift changes in mid-pair, every shift value
+    for (int round = 0; round < 40; round++) begin
+      dec_band  <= 1'($urandom_range(NUM_BANDS - 1));
+      dec_shift <= DEC_SHIFT_W'(round % 16);
+      regular_ticks(7 + $urandom_range(40));
+    end
+    dec_shift <= '0;
+
+    // Histogram windows back to back, a restart in mid-window, a stop, a reset
+    hist_check_read(HIST_CTRL, 32'h0, 1'b0);
+    hist_check_read(12'h00C, 32'h0, 1'b1);
+    hist_check_read(HIST_COUNT + HIST_BAND_STRIDE * NUM_BANDS, 32'h0, 1'b1);
+    hist_access(1'b1, HIST_STATUS, 32'h1);
+    if (!hist_err) fail("write to HIST_STATUS accepted");
+    hist_access(1'b1, HIST_WINDOW, 32'h0000_0100);
+    hist_access(1'b1, HIST_CTRL, 32'h1);
+    fork
+      regular_ticks(900);
+      begin
+        repeat (3) begin
+          @(posedge hist_ready);
+          @(posedge clk);
+          hist_check_copies();
+        end
+      end
+    join
+    hist_check_read(HIST_WINDOW, 32'h100, 1'b0);
+    hist_access(1'b1, HIST_WINDOW, 32'h0000_0033);
+    regular_ticks(100);
+    hist_check_copies();
+    hist_access(1'b1, HIST_CTRL, 32'h0);
+    regular_ticks(100);
+    hist_check_copies();
+    hist_access(1'b1, HIST_CTRL, 32'h1);
+    regular_ticks(20);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+    hist_check_copies();
+    hist_check_read(HIST_CTRL, 32'h0, 1'b0);
+    if (count_hist_windows < 4) fail($sformatf("only %0d histogram windows", count_hist_windows));
+    repeat (5) tick_once();
+  endtask
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -302,6 +576,8 @@ module tb_fe;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) tick_once();
+    decimator_and_histograms();
+    dec_aligned = 1'b0;
 
     // Carry out of the low word and wrap of the whole count
     run_across(64'h0000_0000_FFFF_FFFC, 8);
@@ -333,6 +609,11 @@ module tb_fe;
     $display("ticks %0d, faults %0d, skews %0d, saturations %0d, resets %0d, long gaps %0d",
              count_ticks, count_faults, count_skews, count_saturated, count_resets,
              count_long_gaps);
+    $display("decimator outputs %0d (clamped %0d), histogram windows %0d", count_dec_outputs,
+             count_dec_clamps, count_hist_windows);
+    if (count_dec_outputs < 500 || count_dec_clamps < 20) begin
+      fail("decimator cases not reached");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end
