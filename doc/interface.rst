@@ -615,7 +615,9 @@ Offset                       Name         Access  Description
 
 A write to HIST_CTRL or HIST_WINDOW that leaves ENABLE set and LENGTH not zero
 starts a new window with the first tick after the write, and the counts of a
-window in progress are discarded. A window spans LENGTH ticks. At its end the
+window in progress are discarded. A write takes effect at the end of its
+access (the cycle with PREADY high), and a tick in that cycle still belongs to
+the previous window. A window spans LENGTH ticks. At its end the
 counts are copied to HIST_COUNT, HIST_READY is set, WINDOWS advances, and the
 next window starts with the next tick. Clearing ENABLE or writing a LENGTH of
 zero stops the windows, and HIST_COUNT keeps the last copy. RUNNING is set
