@@ -1,0 +1,2 @@
+dv/tb/tb_regmap.sv
+dv/tb/tb_regmap.c

@@ -1,0 +1,193 @@
+// =============================================================================
+// tb_regmap.sv : register map through the C header
+// =============================================================================
+
+module tb_regmap;
+
+  parameter int NUM_BANDS = 1;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned ADDR_W = 20;
+  localparam int unsigned RESET_CYCLES = 6;
+  localparam int unsigned TRANSFER_LIMIT = 2_000;
+
+  // Register blocks, one bit each for the C side
+  localparam int BLOCK_CORE = 1;
+  localparam int BLOCK_HIST = 2;
+  localparam int BLOCK_ACQ = 4;
+  localparam int BLOCK_CODE = 8;
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic [NUM_BANDS-1:0]      fe_strobe = '0;
+  logic [NUM_BANDS-1:0][3:0] fe_i = '0;
+  logic [NUM_BANDS-1:0][3:0] fe_q = '0;
+  logic [   ADDR_W-1:0]      paddr = '0;
+  logic                      psel = 1'b0;
+  logic                      penable = 1'b0;
+  logic                      pwrite = 1'b0;
+  logic [         31:0]      pwdata = '0;
+  logic [          3:0]      pstrb = '0;
+  logic [          2:0]      pprot = '0;
+  logic [         31:0]      prdata;
+  logic                      pready;
+  logic                      pslverr;
+  logic                      irq;
+  logic                      pps_out;
+  logic                      epoch_out;
+  logic                      event_in = 1'b0;
+
+  always #5 clk = ~clk;
+
+  dwk_top #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fe_strobe(fe_strobe),
+      .fe_i     (fe_i),
+      .fe_q     (fe_q),
+      .paddr    (paddr),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq),
+      .pps_out  (pps_out),
+      .epoch_out(epoch_out),
+      .event_in (event_in)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned reset_cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= 64'd5_000_000) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Services exported to the C side
+  // ===========================================================================
+
+  export "DPI-C" task tb_apb;
+  export "DPI-C" task tb_wait;
+  export "DPI-C" function tb_cycles;
+  export "DPI-C" function tb_error;
+  export "DPI-C" function tb_note;
+  import "DPI-C" context task regmap_run(
+    input  int bands,
+    input  int blocks,
+    input  int seed,
+    output int checks
+  );
+
+  // One APB4 transfer, the wait states returned in waits
+  task automatic tb_apb(input int write, input int address, input int data, input int strobes,
+                        output int value, output int error, output int waits);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write[0];
+    paddr <= address[ADDR_W-1:0];
+    pwdata <= write[0] ? data : $urandom;
+    pstrb <= write[0] ? strobes[3:0] : 4'h0;
+    pprot <= 3'($urandom_range(7));
+    @(posedge clk);
+    penable <= 1'b1;
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) begin
+        break;
+      end
+      waits++;
+      if (waits > TRANSFER_LIMIT) begin
+        $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
+      end
+    end
+    value = prdata;
+    error = int'(pslverr);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic tb_wait(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Cycles since rst_n rose
+  function automatic int tb_cycles();
+    return int'(cycle - reset_cycle);
+  endfunction
+
+  function automatic void tb_error(input string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function automatic void tb_note(input string message);
+    $display("%s", message);
+  endfunction
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    int blocks;
+    int checks;
+
+    blocks = 0;
+    if ($test$plusargs("check_core")) begin
+      blocks |= BLOCK_CORE;
+    end
+    if ($test$plusargs("check_hist")) begin
+      blocks |= BLOCK_HIST;
+    end
+    if ($test$plusargs("check_acq")) begin
+      blocks |= BLOCK_ACQ;
+    end
+    if ($test$plusargs("check_code")) begin
+      blocks |= BLOCK_CODE;
+    end
+    if (blocks == 0) begin
+      $fatal(1, "no block chosen: +check_core, +check_hist, +check_acq or +check_code");
+    end
+
+    // No strobes at all, so the sample count stays at zero
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    reset_cycle = cycle;
+
+    regmap_run(NUM_BANDS, blocks, $urandom, checks);
+    $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("test failed with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
