@@ -569,8 +569,10 @@ job that fails any check below is refused:
 ACQ_CMD must be written with ``pstrb`` 0xF. Its bits act in the order ABORT,
 PUSH, POP. ABORT empties the job queue and ends the running job, whose result
 becomes an ABORTED result (DETECTED clear). The ABORTED result is written to
-the result queue when it has room and dropped when it is full. ABORT with no
-job running only empties the queue. PUSH then copies the job registers into
+the result queue when it has room and dropped when it is full. A job that has
+completed its search and waits for room in the result queue is not changed by
+ABORT, and its result is written when a POP makes room. ABORT with no job
+running only empties the queue. PUSH then copies the job registers into
 the queue, and POP removes the oldest result. The write is refused whole, gets
 PSLVERR and has no effect, when PUSH finds the queue full (after an ABORT in
 the same write) or the job invalid, or when POP finds no result. A PUSH
