@@ -1,0 +1,303 @@
+// =============================================================================
+// tb_hist.sv : front-end histograms replayed from a model script
+// =============================================================================
+
+module tb_hist;
+
+  parameter int NUM_BANDS = 1;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned ADDR_W = 20;
+  localparam int unsigned RESET_CYCLES = 6;
+  localparam int unsigned TRANSFER_LIMIT = 64;
+  localparam int unsigned FORWARD_LIMIT = 32;
+  localparam int unsigned ERROR_LIMIT = 40;
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  logic [NUM_BANDS-1:0]      fe_strobe = '0;
+  logic [NUM_BANDS-1:0][3:0] fe_i = '0;
+  logic [NUM_BANDS-1:0][3:0] fe_q = '0;
+  logic [   ADDR_W-1:0]      paddr = '0;
+  logic                      psel = 1'b0;
+  logic                      penable = 1'b0;
+  logic                      pwrite = 1'b0;
+  logic [         31:0]      pwdata = '0;
+  logic [          3:0]      pstrb = '0;
+  logic [          2:0]      pprot = '0;
+  logic [         31:0]      prdata;
+  logic                      pready;
+  logic                      pslverr;
+  logic                      irq;
+  logic                      pps_out;
+  logic                      epoch_out;
+  logic                      event_in = 1'b0;
+
+  always #5 clk = ~clk;
+
+  dwk_top #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fe_strobe(fe_strobe),
+      .fe_i     (fe_i),
+      .fe_q     (fe_q),
+      .paddr    (paddr),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq),
+      .pps_out  (pps_out),
+      .epoch_out(epoch_out),
+      .event_in (event_in)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  string test_dir;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  int line_number = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= 64'd2_000_000) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("script line %0d: %s", line_number, message);
+    if (errors >= ERROR_LIMIT) begin
+      $fatal(1, "stopped after %0d errors", errors);
+    end
+  endfunction
+
+  // Outputs seen at the last edge, inputs driven 1 ns after it
+  logic seen_ready;
+  logic seen_error;
+  logic [31:0] seen_data;
+
+  task automatic step(int cycles = 1);
+    repeat (cycles) begin
+      @(posedge clk);
+      seen_ready = pready;
+      seen_error = pslverr;
+      seen_data  = prdata;
+      #1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Front end
+  // ===========================================================================
+
+  int sample_file;
+  longint unsigned samples_driven = 0;
+
+  // One tick and the two quiet cycles of its slot
+  task automatic drive_samples(int count);
+    logic [15:0] codes;
+    repeat (count) begin
+      if ($fscanf(sample_file, "%h\n", codes) != 1) begin
+        $fatal(1, "samples.hex ends after %0d samples", samples_driven);
+      end
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        fe_i[band] = codes[8*band+4+:4];
+        fe_q[band] = codes[8*band+:4];
+      end
+      fe_strobe = '1;
+      step();
+      fe_strobe = '0;
+      fe_i = '0;
+      fe_q = '0;
+      step(2);
+      samples_driven++;
+    end
+  endtask
+
+  // ===========================================================================
+  // APB
+  // ===========================================================================
+
+  task automatic apb(input bit write, input logic [ADDR_W-1:0] address, input logic [31:0] data,
+                     input logic [3:0] strobes, output logic [31:0] value, output logic error);
+    int unsigned waits = 0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = write ? data : $urandom;
+    pstrb = write ? strobes : 4'h0;
+    pprot = 3'($urandom_range(7));
+    step();
+    penable = 1'b1;
+    forever begin
+      step();
+      if (seen_ready) begin
+        break;
+      end
+      waits++;
+      if (waits > TRANSFER_LIMIT) begin
+        $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
+      end
+    end
+    if (waits > FORWARD_LIMIT) begin
+      fail($sformatf("transfer to %05x took %0d wait states", address, waits));
+    end
+    value = seen_data;
+    error = seen_error;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Reset, strobes still coming and ignored, then a read in the first cycle after it
+  task automatic reset_block(input int cycles, input logic [ADDR_W-1:0] address,
+                             input logic [31:0] expected);
+    logic [31:0] value;
+    logic error;
+    rst_n = 1'b0;
+    for (int index = 0; index < cycles; index++) begin
+      fe_strobe = (index % 3 == 0) ? '1 : '0;
+      fe_i = {NUM_BANDS{4'h7}};
+      fe_q = {NUM_BANDS{4'h8}};
+      step();
+    end
+    fe_strobe = '0;
+    fe_i = '0;
+    fe_q = '0;
+    rst_n = 1'b1;
+    apb(1'b0, address, '0, 4'h0, value, error);
+    if (error !== 1'b0 || value !== expected) begin
+      fail($sformatf(
+           "first access after reset to %05x: %08x PSLVERR %b, expected %08x",
+           address,
+           value,
+           error,
+           expected
+           ));
+    end
+  endtask
+
+  // ===========================================================================
+  // Script
+  // ===========================================================================
+
+  initial begin
+    int script_file;
+    string line;
+    string operation;
+    logic [31:0] address;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [31:0] value;
+    int count;
+    int strobes;
+    int expect_error;
+    logic error;
+    int operations;
+
+    operations = 0;
+    if (!$value$plusargs("test_dir=%s", test_dir)) begin
+      $fatal(1, "no +test_dir given");
+    end
+    sample_file = $fopen({test_dir, "/samples.hex"}, "r");
+    script_file = $fopen({test_dir, "/script.txt"}, "r");
+    if (sample_file == 0 || script_file == 0) begin
+      $fatal(1, "cannot open samples.hex or script.txt in %s", test_dir);
+    end
+
+    step(RESET_CYCLES);
+    rst_n = 1'b1;
+    step(2);
+
+    while ($fgets(
+        line, script_file
+    )) begin
+      line_number++;
+      if (line.len() < 2) begin
+        continue;
+      end
+      operations++;
+      void'($sscanf(line, "%s", operation));
+      case (operation)
+        "S": begin
+          void'($sscanf(line, "%s %d", operation, count));
+          drive_samples(count);
+        end
+        "W": begin
+          void'($sscanf(line, "%s %h %h %h %d", operation, address, data, strobes, expect_error));
+          apb(1'b1, address[ADDR_W-1:0], data, strobes[3:0], value, error);
+          if (error !== 1'(expect_error)) begin
+            fail($sformatf(
+                 "write %08x (strobes %x) to %05x: PSLVERR %b, expected %0d",
+                 data,
+                 strobes,
+                 address,
+                 error,
+                 expect_error
+                 ));
+          end
+        end
+        "R": begin
+          void'($sscanf(line, "%s %h %h %h %d", operation, address, data, mask, expect_error));
+          apb(1'b0, address[ADDR_W-1:0], '0, 4'h0, value, error);
+          if (error !== 1'(expect_error) || ((value ^ data) & mask) != 0) begin
+            fail($sformatf(
+                 "read of %05x after sample %0d: %08x PSLVERR %b, expected %08x under %08x PSLVERR %0d",
+                 address,
+                 samples_driven,
+                 value,
+                 error,
+                 data,
+                 mask,
+                 expect_error
+                 ));
+          end
+        end
+        "X": begin
+          void'($sscanf(line, "%s %d", operation, count));
+          step(count);
+        end
+        "Z": begin
+          void'($sscanf(line, "%s %d %h %h", operation, count, address, data));
+          reset_block(count, address[ADDR_W-1:0], data);
+        end
+        "Q": begin
+          void'($sscanf(line, "%s %d", operation, count));
+          step(2);
+          if (irq !== 1'(count)) begin
+            fail($sformatf("irq %b after sample %0d, expected %0d", irq, samples_driven, count));
+          end
+        end
+        default: $fatal(1, "script line %0d: unknown operation %s", line_number, operation);
+      endcase
+    end
+
+    $display("%0d operations, %0d samples, %0d cycles", operations, samples_driven, cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("test failed with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
