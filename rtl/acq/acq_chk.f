@@ -1,0 +1,2 @@
+rtl/acq/dwk_acq_chk.sv
+rtl/acq/dwk_acq_binds.sv

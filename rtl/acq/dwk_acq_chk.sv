@@ -1,0 +1,179 @@
+// =============================================================================
+// dwk_acq_chk.sv : bound assertions for dwk_acq
+// =============================================================================
+
+module dwk_acq_chk #(
+    parameter  int NUM_BANDS  = 2,
+    parameter  int PASS_LIMIT = 16_668,
+    localparam int LEVEL_W    = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register bus
+    input logic req,
+    input logic ack,
+
+    // Queues and results
+    input logic               job_push,
+    input logic               job_flush,
+    input logic               job_pop,
+    input logic [LEVEL_W-1:0] job_level,
+    input logic               result_push,
+    input logic               result_pop,
+    input logic [LEVEL_W-1:0] result_level,
+    input logic               acq_done,
+    input logic               engine_start,
+    input logic               engine_abort,
+    input logic               busy,
+
+    // Capture, fill and search
+    input logic                 capture_active,
+    input logic                 capture_en,
+    input logic                 snap_read_en,
+    input logic                 fill_en,
+    input logic                 feed_en,
+    input logic                 search_start,
+    input logic                 search_busy,
+    input logic                 pass_start,
+    input logic                 dec_band,
+    input logic [          3:0] dec_shift,
+    input logic [NUM_BANDS-1:0] fill_req,
+    input logic [         11:0] fill_addr,
+    input logic [NUM_BANDS-1:0] fill_grant
+);
+
+  localparam logic [LEVEL_W-1:0] FULL = LEVEL_W'(4);
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  // A job is open from its start until its result is written or dropped
+  logic        job_open;
+  logic        result_gone;
+  int unsigned pass_cycles;
+  int unsigned answer_wait;
+
+  assign result_gone = result_push || engine_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open    <= 1'b0;
+      pass_cycles <= 0;
+      answer_wait <= 0;
+    end else begin
+      if (engine_start) begin
+        job_open <= 1'b1;
+      end else if (result_gone) begin
+        job_open <= 1'b0;
+      end
+      pass_cycles <= (pass_start || !search_busy) ? 0 : pass_cycles + 1;
+      answer_wait <= (req && !ack) ? answer_wait + 1 : 0;
+    end
+  end
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+  a_ack_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> req)
+  else $error("acq answers without a request");
+
+  a_ack_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ack |=> !ack)
+  else $error("acq answer longer than one cycle");
+
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_wait < 32)
+  else $error("acq register access unanswered for 32 cycles");
+
+  // ===========================================================================
+  // Queues
+  // ===========================================================================
+  a_job_level :
+  assert property (@(posedge clk) disable iff (!rst_n) job_level <= FULL)
+  else $error("job queue level %0d", job_level);
+
+  a_job_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push && !job_flush |-> job_level != FULL)
+  else $error("push into a full job queue");
+
+  a_job_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> job_level != '0 && !job_flush)
+  else $error("job taken from an empty or flushed queue");
+
+  a_result_level :
+  assert property (@(posedge clk) disable iff (!rst_n) result_level <= FULL)
+  else $error("result queue level %0d", result_level);
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) result_push |-> result_level != FULL)
+  else $error("result pushed into a full queue");
+
+  a_done_per_result :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && result_push |=> acq_done)
+  else $error("result written without ACQ_DONE");
+
+  a_done_only_result :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !result_push |=> !acq_done)
+  else $error("ACQ_DONE without a result");
+
+  a_result_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_pop |-> result_level != '0 || result_push)
+  else $error("result popped from an empty queue");
+
+  // ===========================================================================
+  // One result per job
+  // ===========================================================================
+  a_start_after_result :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_start |-> !job_open)
+  else $error("job started before the last one ended");
+
+  a_result_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n) result_push |-> job_open)
+  else $error("result written with no job open");
+
+  a_busy_job :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == job_open)
+  else $error("BUSY differs from the open job");
+
+  // ===========================================================================
+  // Capture, fill and search
+  // ===========================================================================
+  a_snapshot_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(capture_en && snap_read_en))
+  else $error("snapshot RAM written and read in one cycle");
+
+  a_replica_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_en && feed_en))
+  else $error("replica buffer written and read in one cycle");
+
+  a_search_after_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) search_start |-> !capture_active)
+  else $error("search started during a capture");
+
+  a_decimator_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && capture_active && !engine_abort |=> $stable(
+      {dec_band, dec_shift}
+  ))
+  else $error("decimator band or SHIFT changed during a capture");
+
+  a_decimator_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !dec_band && dec_shift == '0)
+  else $error("decimator not on band 0 and SHIFT 0 while idle");
+
+  a_fill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && |(fill_req & ~fill_grant) |=> $stable(
+      {fill_req, fill_addr}
+  ))
+  else $error("fill request dropped or changed before its grant");
+
+  a_pass_length :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_cycles < PASS_LIMIT)
+  else $error("pass longer than %0d cycles", PASS_LIMIT);
+
+endmodule

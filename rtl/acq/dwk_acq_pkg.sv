@@ -1,0 +1,114 @@
+// =============================================================================
+// dwk_acq_pkg.sv : acquisition engine widths and records
+// =============================================================================
+
+package dwk_acq_pkg;
+  import dwk_pkg::*;
+
+  // ===========================================================================
+  // Widths
+  // ===========================================================================
+  localparam int HYP_W = 15;
+  localparam int BIN_W = 8;
+  localparam int THRESHOLD_W = 16;
+  localparam int TAG_W = 16;
+  localparam int FREQ_W = 32;
+  localparam int WIPE_W = 9;
+  localparam int VALUE_W = 10;  // pair sum or difference, |v| <= 270
+  localparam int SUM_W = 23;  // |sum| < 2^22 over 16,368 samples
+  localparam int MAG_W = SUM_W - 1;
+  localparam int SQUARE_W = 2 * MAG_W;
+  localparam int POWER_FULL_W = SQUARE_W + 2;
+  localparam int POWER_W = 32;
+  localparam int POWER_SHIFT = 11;
+
+  localparam int SAMPLE_CODE_W = 2 * DEC_CODE_W;
+  localparam int LANES = 8;
+  localparam int SNAP_WORDS = 2048;
+  localparam int SNAP_ADDR_W = 11;
+  localparam int SNAP_WORD_W = LANES * SAMPLE_CODE_W;
+  localparam int SNAP_COUNT_W = 14;
+  localparam int REPLICA_WORDS = 256;
+  localparam int REPLICA_ADDR_W = 8;
+  localparam int REPLICA_WORD_W = 64;
+  localparam int CHIP_BIT_W = 6;
+
+  localparam int PASS_HYPS = ACQ_CORRELATORS;
+  localparam int PASS_COUNT_W = 9;
+  localparam int GROUP_SIZE = 8;
+  localparam int LIST_SIZE = 6;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+  typedef struct packed {
+    logic [CHIP_W-1:0]      length;
+    logic [3:0]             stages;
+    logic                   memory;
+    logic [STAGES_MAX-1:0]  taps1;
+    logic [STAGES_MAX-1:0]  taps2;
+    logic [STAGES_MAX-1:0]  init1;
+    logic [STAGES_MAX-1:0]  init2;
+    logic [CODE_BASE_W-1:0] base;
+    logic                   band;
+    logic                   boc;
+    logic                   reuse;
+    logic [DEC_SHIFT_W-1:0] shift;
+    logic [FREQ_W-1:0]      doppler;
+    logic [FREQ_W-1:0]      step;
+    logic [BIN_W-1:0]       bin_count;
+    logic [HYP_W-1:0]       first;
+    logic [HYP_W-1:0]       count;
+    logic [THRESHOLD_W-1:0] threshold;
+    logic [TAG_W-1:0]       tag;
+  } acq_job_t;
+
+  typedef struct packed {
+    logic               detected;
+    logic               aborted;
+    logic               band;
+    logic               boc;
+    logic [TAG_W-1:0]   tag;
+    logic [POWER_W-1:0] main;
+    logic [POWER_W-1:0] second;
+    logic [HYP_W-1:0]   hyp;
+    logic [BIN_W-1:0]   bin;
+    logic [HYP_W-1:0]   second_hyp;
+    logic [TIME_W-1:0]  t0;
+  } acq_result_t;
+
+  // Sums of one correlator as they leave the array
+  typedef struct packed {
+    logic             split;
+    logic [SUM_W-1:0] first_cos_q;
+    logic [SUM_W-1:0] first_cos_i;
+    logic [SUM_W-1:0] first_sin_q;
+    logic [SUM_W-1:0] first_sin_i;
+    logic [SUM_W-1:0] cos_q;
+    logic [SUM_W-1:0] sin_q;
+    logic [SUM_W-1:0] cos_i;
+    logic [SUM_W-1:0] sin_i;
+  } acq_sums_t;
+
+  // Hypothesis tag of a drained correlator
+  typedef struct packed {
+    logic             valid;
+    logic             bin_first;
+    logic             bin_last;
+    logic             job_last;
+    logic [HYP_W-1:0] hyp;
+    logic [BIN_W-1:0] bin;
+  } acq_tag_t;
+
+  // Array operation of one cycle
+  typedef struct packed {
+    logic drain;  // drain one correlator and load one replica half chip
+    logic accumulate;  // one sample of the stream
+    logic odd;  // odd sample, cosine phase
+    logic mark_enable;  // the code wrap may split the sums
+    logic parity;  // half of the chip held by even correlators
+    logic line_chip;
+    logic line_mark;
+  } acq_op_t;
+
+endpackage
