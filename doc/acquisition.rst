@@ -93,6 +93,8 @@ job from its start until its result is written or dropped.
 
 A capture overwrites the held snapshot, so SNAP_VALID is cleared when a
 capture starts and set with the job's band and ``T0`` when it completes.
+SNAP_BAND, like ACQ_SNAP_T0_LO and ACQ_SNAP_T0_HI, reads zero while
+SNAP_VALID is clear.
 A job searches the held snapshot without a capture when REUSE is set and
 SNAP_VALID is set with SNAP_BAND equal to the job's band. The result carries
 the ``T0`` of the snapshot that was searched.
@@ -276,10 +278,11 @@ ends first.
 Each pass loads the 256 half chips of its hypotheses into the replica delay
 line in 256 cycles, while the correlators of the previous pass are drained
 one per cycle into the power unit and the peak search. It then streams the
-16,368 samples at one per cycle. The steps of all passes of a job follow one
-another with a gap of a few cycles at most, and one drain ends the job. A
-pass therefore costs at most 16,668 cycles and a bin of 32 passes at most
-533,376.
+16,368 samples at one per cycle. Before the load, five cycles place the
+replica buffer's read position at the pass's first half chip, and one drain
+after the last pass ends the job. A pass therefore takes 16,629 cycles, and
+a bin of 32 passes 532,128 cycles (532,384 for a job of one such bin),
+within the budget of 16,668 cycles per pass and 533,376 per bin.
 
 7.3 Abort
 ---------

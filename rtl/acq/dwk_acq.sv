@@ -118,7 +118,7 @@ module dwk_acq
         read_value[6:4] = result_level;
         read_value[8]   = state != ENGINE_IDLE;
         read_value[9]   = snap_valid;
-        read_value[10]  = snap_band;
+        read_value[10]  = snap_valid && snap_band;
       end
       ACQ_CMD: ;
       ACQ_SNAP_T0_LO: read_value = snap_valid ? snap_t0[31:0] : '0;

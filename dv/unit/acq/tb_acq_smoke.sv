@@ -11,7 +11,7 @@ module tb_acq_smoke;
 
   localparam int NUM_BANDS = 2;
   localparam int unsigned CYCLE_LIMIT = 8_000_000;
-  localparam int MAX_OUTPUTS = 60_000;
+  localparam int MAX_OUTPUTS = 1_200_000;
   localparam int MAX_LENGTH = 16_384;
   localparam int MEMORY_BASE = 100;
 
@@ -90,6 +90,7 @@ module tb_acq_smoke;
   real signal_amplitude = 0.0;
   real noise_sigma = 2.0;
   bit signal_boc = 1'b0;
+  bit signal_flip = 1'b0;
   bit code_bits[MAX_LENGTH];
 
   function automatic real gaussian();
@@ -117,6 +118,7 @@ module tb_acq_smoke;
     quarter = (signal_quarter + index) % (4 * signal_length);
     chip = code_bits[quarter/4] ? -1.0 : 1.0;
     if (signal_boc && (quarter % 4) >= 2) chip = -chip;
+    if (signal_flip && ((signal_quarter + index) / (4 * signal_length)) % 2 == 1) chip = -chip;
     angle = 2.0 * 3.14159265358979 * signal_frequency * real'(index);
     value_i = signal_amplitude * chip * $cos(angle) + noise_sigma * gaussian();
     value_q = signal_amplitude * chip * $sin(angle) + noise_sigma * gaussian();
@@ -500,6 +502,14 @@ module tb_acq_smoke;
     if (signal_quarter < 0) signal_quarter += 4 * job.length;
   endtask
 
+  int done_pulses = 0;
+  int full_pulses = 0;
+
+  always @(posedge clk) begin
+    if (acq_done) done_pulses++;
+    if (acq_queue_full) full_pulses++;
+  end
+
   // ===========================================================================
   // Cycle counts
   // ===========================================================================
@@ -536,7 +546,8 @@ module tb_acq_smoke;
     check_reg(ACQ_JOB_HYP, 32'h7FFF_7FFF);
     check_reg(ACQ_RES_MAIN, 32'h0);
 
-    // Gold BPSK, one pass per bin, three bin_total
+    // Gold BPSK, one pass per bin, three bins. REUSE right after reset still
+    // captures.
     job = '{
         memory: 0,
         length: 1023,
@@ -547,7 +558,7 @@ module tb_acq_smoke;
         init2: 'h155,
         band: 0,
         boc: 0,
-        reuse: 0,
+        reuse: 1,
         shift: 0,
         doppler: 32'hFFF0_0000,
         step: 32'h0010_0000,
@@ -568,9 +579,185 @@ module tb_acq_smoke;
     place_signal(job, 137);
     write_reg(ACQ_CMD, 32'h1);
     wait_result(1_000_000);
-    $display("search of %0d bin_total took %0d cycles", job.bin_total, last_search_cycles);
+    $display("search of %0d bins, one pass each, took %0d cycles", job.bin_total,
+             last_search_cycles);
+    check_result(job, 1, 0, 1, 1'b1);
+    read_reg(ACQ_STATUS, value);
+    if (value[10:8] != 3'b010) fail("snapshot of band 0 not held");
+
+    // Gold BOC(1,1), window across 2L in three passes, signal in bin 1
+    job.boc = 1'b1;
+    job.reuse = 1'b0;
+    job.bin_total = 2;
+    job.first = 2 * 1023 - 300;
+    job.count = 600;
+    job.doppler = 32'h0123_4567;
+    job.step = 32'hFFE0_0000;
+    job.tag = 12;
+    signal_boc = 1'b1;
+    signal_frequency = real'(longint'($signed(job.doppler + job.step))) / 4294967296.0;
+    write_job(job);
+    place_signal(job, 450);
+    write_reg(ACQ_CMD, 32'h1);
+    wait_result(1_000_000);
     check_result(job, 1, 0, 1, 1'b1);
 
+    // 4,092-chip code whose sign changes at the code wrap
+    job = '{
+        memory: 0,
+        length: 4092,
+        stages: 12,
+        taps1: 'hE08,
+        taps2: 'hC2B,
+        init1: 'h801,
+        init2: 'h5A5,
+        band: 0,
+        boc: 0,
+        reuse: 0,
+        shift: 0,
+        doppler: 32'h0,
+        step: 32'h0010_0000,
+        bin_total: 1,
+        first: 3000,
+        count: 256,
+        threshold: 300,
+        tag: 13
+    };
+    gold_code(job);
+    signal_length = job.length;
+    signal_boc = 1'b0;
+    signal_flip = 1'b1;
+    signal_frequency = 0.0;
+    write_job(job);
+    place_signal(job, 77);
+    write_reg(ACQ_CMD, 32'h1);
+    wait_result(1_000_000);
+    check_result(job, 1, 0, 0, 1'b1);
+    signal_flip = 1'b0;
+
+    // Memory code on band 1 in two passes
+    job = '{
+        memory: 1,
+        length: 1000,
+        stages: 0,
+        taps1: 0,
+        taps2: 0,
+        init1: 0,
+        init2: 0,
+        band: 1,
+        boc: 0,
+        reuse: 0,
+        shift: 0,
+        doppler: 32'h0,
+        step: 32'h0,
+        bin_total: 1,
+        first: 5,
+        count: 300,
+        threshold: 600,
+        tag: 14
+    };
+    for (int word = 0; word < 16; word++) begin
+      code_memory[MEMORY_BASE+word] = {$urandom, $urandom};
+      for (int bit_index = 0; bit_index < 64; bit_index++) begin
+        code_bits[64*word+bit_index] = code_memory[MEMORY_BASE+word][bit_index];
+      end
+    end
+    signal_length = job.length;
+    write_job(job);
+    place_signal(job, 280);
+    write_reg(ACQ_CMD, 32'h1);
+    wait_result(1_000_000);
+    check_result(job, 1, 0, 0, 1'b1);
+    if (fill_reads != 16) fail($sformatf("%0d code SRAM reads for 16 words", fill_reads));
+
+    // The same snapshot again, with no capture
+    job.reuse = 1'b1;
+    job.boc   = 1'b1;
+    job.tag   = 15;
+    write_job(job);
+    write_reg(ACQ_CMD, 32'h1);
+    wait_result(100_000);
+    check_result(job, 0, -1, 0, 1'b1);
+
+    // ABORT during a capture drops the held snapshot, and a queue of four
+    // refuses a fifth job
+    job.reuse = 1'b0;
+    job.tag   = 16;
+    write_job(job);
+    write_reg(ACQ_CMD, 32'h1);
+    repeat (3_000) @(posedge clk);
+    for (int index = 0; index < 4; index++) begin
+      write_reg(ACQ_CMD, 32'h1);
+    end
+    check_reg(ACQ_STATUS, 32'h104);
+    write_reg(ACQ_CMD, 32'h1, 1'b1);
+    write_reg(ACQ_CMD, 32'h2);
+    repeat (5) @(posedge clk);
+    check_reg(ACQ_STATUS, 32'h010);
+    check_reg(ACQ_RES_STATUS, 32'h0010_001D);
+    check_reg(ACQ_RES_MAIN, 32'h0);
+    write_reg(ACQ_CMD, 32'h4);
+    check_reg(ACQ_SNAP_T0_LO, 32'h0);
+
+    // ABORT with POP in one write takes the aborted result out again
+    write_reg(ACQ_CMD, 32'h1);
+    repeat (100) @(posedge clk);
+    write_reg(ACQ_CMD, 32'h6);
+    check_reg(ACQ_STATUS, 32'h000);
+
+    // Every hypothesis of a 4,092-chip BOC(1,1) code in one bin
+    job = '{
+        memory: 0,
+        length: 4092,
+        stages: 12,
+        taps1: 'hE08,
+        taps2: 'hC2B,
+        init1: 'h801,
+        init2: 'h5A5,
+        band: 0,
+        boc: 1,
+        reuse: 0,
+        shift: 0,
+        doppler: 32'h0040_0000,
+        step: 32'h0010_0000,
+        bin_total: 1,
+        first: 0,
+        count: 8184,
+        threshold: 512,
+        tag: 20
+    };
+    gold_code(job);
+    signal_length = job.length;
+    signal_boc = 1'b1;
+    signal_frequency = real'(job.doppler) / 4294967296.0;
+    write_job(job);
+    place_signal(job, 5000);
+    write_reg(ACQ_CMD, 32'h1);
+    wait_result(2_000_000);
+    $display("search of one bin of 8,184 hypotheses took %0d cycles", last_search_cycles);
+    if (last_search_cycles > 540_000) fail("bin over 540,000 cycles");
+    check_result(job, 1, 0, 0, 1'b0);
+
+    // A full result queue holds the fifth job until a POP makes room
+    job.reuse = 1'b1;
+    job.count = 1;
+    for (int index = 0; index < 5; index++) begin
+      job.tag = 30 + index;
+      write_job(job);
+      write_reg(ACQ_CMD, 32'h1);
+    end
+    repeat (120_000) @(posedge clk);
+    check_reg(ACQ_STATUS, 32'h340);
+    for (int index = 0; index < 5; index++) begin
+      check_reg(ACQ_RES_STATUS, 32'h0001 | (32'(30 + index) << 16) | 32'h12);
+      write_reg(ACQ_CMD, 32'h4);
+      repeat (30) @(posedge clk);
+    end
+    check_reg(ACQ_STATUS, 32'h200);
+
+    if (done_pulses != 13 || full_pulses != 1) begin
+      fail($sformatf("%0d ACQ_DONE and %0d ACQ_QUEUE_FULL pulses", done_pulses, full_pulses));
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end
