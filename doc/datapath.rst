@@ -105,6 +105,36 @@ One bit set                      Single-bit error in a check bit, data as
 Any other value                  Double-bit error, data as read
 ===============================  ===========================================
 
+2.5 Code SRAM Access
+--------------------
+
+The code SRAM of a band takes one access per cycle. The requests are served
+in the order of priority listed below, and a lower one is granted only in a
+cycle in which no higher one asks.
+
+1. The 24 generators of the band, round robin from the generator after the
+   last one served. Generator ``2c`` is the pilot and ``2c + 1`` the data
+   generator of channel ``c``.
+2. APB, a read of CODE_LOW or CODE_HIGH or a write of CODE_HIGH.
+3. The acquisition engine.
+4. The scrubber.
+
+Nothing is granted during the clear after reset, in the two cycles after a
+scrub read, or in the cycle of a scrub write-back. A read granted in cycle
+``n`` delivers its corrected word in cycle ``n + 3``. On the acquisition
+port, ``grant[b]`` is high in the cycle in which the request held on
+``req[b]`` and ``addr`` is taken, and ``valid[b]`` is high with the word on
+``data[b]`` (chip ``i`` in bit ``i``) exactly three cycles later, so reads
+are delivered in the order granted.
+
+A generator asks for one word at a time. It fetches word ``B`` into both its
+current word and its copy of the first word after the arm, then word
+``B + 1`` as its next word. When it enters word ``B + k`` it fetches
+``B + k + 1`` unless ``B + k`` is the last word of the code. At the wrap it
+takes the copy of word ``B`` and fetches ``B + 1`` again. A code of at most 64
+chips is fetched once. A word in flight when the channel is armed again is
+discarded. The window fill (three chips) waits for word ``B``.
+
 3. Numerically Controlled Oscillators
 =====================================
 

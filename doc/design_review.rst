@@ -32,7 +32,9 @@ says plainly that it is not yet tested. Test names are those of
        round robin, and most underrun.
      - Each generator keeps a copy of its first word, loaded while ARMED, and
        takes it at the wrap while prefetching B + 1.
-     - Not yet tested. Memory codes are not built.
+     - ``code_wrap``: 24 generators started on one sample with memory
+       codes of L mod 64 = 1, 2 and 3 at 10.23 Mcps, chips and replicas
+       exact and no CODE_UNDERRUN.
    * - DR-2
      - high
      - K counted in epochs only. A 1,023-chip code at 10.23 Mcps with K = 1

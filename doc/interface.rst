@@ -278,10 +278,12 @@ check ends at once with result INVALID and COMMIT_ERR.
 ===  ==========================================================================
 Bit  Check
 ===  ==========================================================================
-0    Pilot code: STAGES 10 to 14, LENGTH 1 to 16,383, TAPS1 and TAPS2 with bit
-     STAGES-1 set and no bit at or above STAGES, INIT1 and INIT2 with no bit
-     at or above STAGES, SEC_LENGTH at most 100, SEC_START below SEC_LENGTH
-     when SEC_LENGTH is not zero, MEMORY clear
+0    Pilot code: SEC_LENGTH at most 100 and SEC_START below SEC_LENGTH when
+     SEC_LENGTH is not zero. With MEMORY clear, STAGES 10 to 14, LENGTH 1 to
+     16,383, TAPS1 and TAPS2 with bit STAGES-1 set and no bit at or above
+     STAGES, INIT1 and INIT2 with no bit at or above STAGES. With MEMORY set,
+     LENGTH 1 to 10,230 and ``BASE + ceil(LENGTH / 64)`` at most 4,096
+     (STAGES, TAPS and INIT are not checked)
 1    Data code: the same checks on the data generator
 2    Weights and spacing: DE 1 to 16, DV from DE to 32
 3    K from 1 to 20
@@ -629,20 +631,24 @@ while a window is in progress. Reset clears the counts and the copies.
 ======================
 
 Each band has a code SRAM of 4,096 words of 64 chips, protected by eight
-SECDED check bits per word and served by that band's ``dwk_code``. Chip ``i``
-of a memory code with base word ``B`` is bit ``i mod 64`` of word
-``B + (i div 64)``, and a chip bit of 1 has the same meaning as a generator
-output bit of 1. After reset each code SRAM is cleared to zero with valid check
-bits, which takes 4,096 cycles. During the clear CODE_STATUS.READY is low and
-every access to the band's code SRAM window gets PSLVERR. The control registers
-of band ``b`` are at 0x04000 + 0x100 * ``b`` and listed below.
+SECDED check bits per word (Section 2.4 of the datapath specification) and
+served by that band's ``dwk_code``. Chip ``i`` of a memory code with base word
+``B`` is bit ``i mod 64`` of word ``B + (i div 64)``, and a chip bit of 1 has
+the same meaning as a generator output bit of 1. After reset each code SRAM is
+cleared to zero with valid check bits. CODE_STATUS.READY is low until 4,096
+cycles after ``rst_n`` rises, and until then every access to the band's code
+SRAM window gets PSLVERR and has no effect. The control registers are served
+during the clear. The control registers of band ``b`` are at
+0x04000 + 0x100 * ``b`` and listed below. Other offsets of the block are
+unmapped.
 
 ======  ====================  ======  ==========================================
 Offset  Name                  Access  Description
 ======  ====================  ======  ==========================================
 0x00    CODE_STATUS           RO      [0] READY
 0x04    CODE_SCRUB            RW      [23:0] INTERVAL in cycles between scrub
-                                      reads, 0 stops the scrubber
+                                      reads, 0 stops the scrubber. A write
+                                      restarts the interval
 0x08    CODE_SCRUB_ADDR       RO      [11:0] next word to be scrubbed
 0x0C    CODE_ECC_SINGLE       RO      [15:0] single-bit errors corrected,
                                       saturating
@@ -653,7 +659,8 @@ Offset  Name                  Access  Description
                                       ``2c`` pilot and ``2c + 1`` data of
                                       channel ``c``
 0x20    CODE_CLEAR            WO      [0] clears CODE_ECC_SINGLE, [1] clears
-                                      CODE_ECC_DOUBLE, [2] clears CODE_UNDERRUN
+                                      CODE_ECC_DOUBLE, [2] clears CODE_UNDERRUN,
+                                      each only with ``pstrb[0]`` set
 ======  ====================  ======  ==========================================
 
 The code SRAM window of band ``b`` is at 0x40000 + 0x8000 * ``b``, with word
@@ -670,15 +677,33 @@ Offset     Name       Access  Description
                               held low half as bits 31:0 and fresh check bits
 =========  =========  ======  =================================================
 
+Every read of CODE_LOW or CODE_HIGH reads and checks the whole word. The held
+low half is zero after reset and keeps its value after a CODE_HIGH write.
+
 Every read of the code SRAM, by a generator, APB, the acquisition engine or
 the scrubber, is checked. A single-bit error is corrected in the data
 delivered, CODE_ECC_SINGLE counts it, its word is captured and ECC_SINGLE is
 set. A double-bit error is delivered as read, CODE_ECC_DOUBLE counts it, its
-word is captured and ECC_DOUBLE is set. The scrubber reads one word every
-INTERVAL cycles, in address order with wrap. When the word has a single-bit
-error, the corrected word is written back in the slot right after the read,
-and the two form a locked pair that no other access can enter. A generator
-that needs a word it has not received in time sets its CODE_UNDERRUN flag and
+word is captured and ECC_DOUBLE is set. A read does not repair the word, so
+every read of a faulty word counts until the scrubber or a CODE_HIGH write
+replaces it. A CODE_CLEAR in the cycle of an error clears the count first and
+then counts the error, and an underrun flag raised in the cycle of a clear
+stays set.
+
+The scrubber reads one word every INTERVAL cycles, in address order with wrap,
+from word 0 after reset. The first scrub read is requested INTERVAL cycles
+after the write of CODE_SCRUB and each further one INTERVAL cycles after the
+previous scrub read, which is later when the scrub request waits for other
+accesses (Section 9). No other access is granted in the two cycles after a
+scrub read. When the word has a single-bit error, the corrected word with
+fresh check bits is written back in the third cycle, so the read and its
+write-back form a locked pair that no other access can enter.
+
+A memory-code generator reads the code SRAM only while its channel is ARMED or
+in RUN. It fetches its first two words while ARMED and keeps a copy of the
+first word for the wrap, and it fetches every further word when it enters the
+word before, so each fetch has at least 64 chips of slack. A generator that
+steps into a word it has not received sets its CODE_UNDERRUN flag and
 CODE_UNDERRUN, which the design does not reach.
 
 9. Ordering Rules
@@ -732,8 +757,7 @@ The outcome where requests meet on one address or resource is listed below.
 10. Units Not Yet Built
 =======================
 
-The acquisition engine, the decimator, the front-end histograms, memory codes
-and the code SRAM with its scrubber are specified by the architecture but not
-yet built. Their address blocks answer PSLVERR, a commit with MEMORY set is
-rejected by check 0 or 1, and their interrupt causes are never set. They are
-listed as known issues in the README.
+The acquisition engine, the decimator and the front-end histograms are
+specified by the architecture but not yet built. Their address blocks answer
+PSLVERR and their interrupt causes are never set. They are listed as known
+issues in the README.

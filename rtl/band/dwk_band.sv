@@ -25,7 +25,6 @@ module dwk_band
 );
 
   dwk_chan_if #(.NUM_CHANNELS(NUM_CHANNELS)) chan ();
-  logic unused_code;
 
   // ===========================================================================
   // Oscillators
@@ -47,12 +46,18 @@ module dwk_band
   // ===========================================================================
   dwk_code #(
       .NUM_BANDS   (NUM_BANDS),
+      .BAND        (BAND),
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_code (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .time_in(time_in),
-      .chan   (chan)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_in      (time_in),
+      .chan         (chan),
+      .code_regs    (code_regs),
+      .fill         (fill),
+      .ecc_single   (ecc_single),
+      .ecc_double   (ecc_double),
+      .code_underrun(code_underrun)
   );
 
   // ===========================================================================
@@ -73,21 +78,5 @@ module dwk_band
       .regs     (regs),
       .dump_done(dump_done)
   );
-
-  // ===========================================================================
-  // Code SRAM
-  // ===========================================================================
-  assign code_regs.ack[BAND] = code_regs.req[BAND];
-  assign code_regs.err[BAND] = 1'b1;
-  assign code_regs.rdata[BAND] = '0;
-  assign fill.grant[BAND] = 1'b0;
-  assign fill.valid[BAND] = 1'b0;
-  assign fill.data[BAND] = '0;
-  assign ecc_single = 1'b0;
-  assign ecc_double = 1'b0;
-  assign code_underrun = 1'b0;
-  assign unused_code = ^{
-      fill.req, fill.addr, code_regs.write, code_regs.addr, code_regs.wdata, code_regs.strb
-  };
 
 endmodule

@@ -46,3 +46,56 @@ bind dwk_code_gen dwk_code_gen_chk u_gen_chk (
     .length (length),
     .index  (index)
 );
+
+bind dwk_code_mem dwk_code_mem_chk u_mem_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .load       (load),
+    .active     (active),
+    .advance    (advance),
+    .fetch_req  (fetch_req),
+    .fetch_grant(fetch_grant),
+    .fetch_valid(fetch_valid),
+    .in_flight  (in_flight),
+    .loaded     (loaded),
+    .next_valid (next_valid),
+    .crossing   (crossing)
+);
+
+bind dwk_code_sram dwk_code_sram_chk #(
+    .GENERATORS(GENERATORS)
+) u_sram_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .gen_req    (gen_req),
+    .gen_grant  (gen_grant),
+    .gen_valid  (gen_valid),
+    .gen_addr   (gen_addr),
+    .host_req   (host_req),
+    .host_write (host_write),
+    .host_grant (host_grant),
+    .host_valid (host_valid),
+    .fill_req   (fill_req),
+    .fill_addr  (fill_addr),
+    .fill_grant (fill_grant),
+    .fill_valid (fill_valid),
+    .scrub_req  (scrub_req),
+    .scrub_grant(scrub_grant),
+    .scrub_addr (scrub_addr),
+    .writeback  (writeback),
+    .ready      (ready),
+    .ram_en     (ram_en),
+    .ram_we     (ram_we)
+);
+
+bind dwk_code_ctrl dwk_code_ctrl_chk #(
+    .GENERATORS(GENERATORS)
+) u_ctrl_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .req     (req),
+    .ack     (ack),
+    .host_req(host_req),
+    .served  (served),
+    .underrun(underrun)
+);

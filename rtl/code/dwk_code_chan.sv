@@ -4,41 +4,53 @@
 
 module dwk_code_chan
   import dwk_pkg::*;
+  import dwk_code_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          tick,
-    input  logic                                          arm,
-    input  logic                                          start,
-    input  logic                                          chip_advance,
-    input  logic         [     FRAC_W-1:0]                code_frac,
-    input  logic         [            3:0]                pilot_stages,
-    input  logic         [     CHIP_W-1:0]                pilot_length,
-    input  logic         [ STAGES_MAX-1:0]                pilot_taps1,
-    input  logic         [ STAGES_MAX-1:0]                pilot_init1,
-    input  logic         [ STAGES_MAX-1:0]                pilot_taps2,
-    input  logic         [ STAGES_MAX-1:0]                pilot_init2,
-    input  logic         [      SEC_W-1:0]                pilot_sec_length,
-    input  logic         [      SEC_W-1:0]                pilot_sec_start,
-    input  logic         [    SEC_MAX-1:0]                pilot_sec_bits,
-    input  logic         [            3:0]                data_stages,
-    input  logic         [     CHIP_W-1:0]                data_length,
-    input  logic         [ STAGES_MAX-1:0]                data_taps1,
-    input  logic         [ STAGES_MAX-1:0]                data_init1,
-    input  logic         [ STAGES_MAX-1:0]                data_taps2,
-    input  logic         [ STAGES_MAX-1:0]                data_init2,
-    input  logic         [      SEC_W-1:0]                data_sec_length,
-    input  logic         [      SEC_W-1:0]                data_sec_start,
-    input  logic         [    SEC_MAX-1:0]                data_sec_bits,
-    input  dwk_weights_t                                  pilot_weights,
-    input  dwk_weights_t                                  data_weights,
-    input  logic         [SPACING_E_W-1:0]                early_spacing,
-    input  logic         [SPACING_V_W-1:0]                very_early_spacing,
-    output logic         [       TAPS-1:0][REPLICA_W-1:0] replica,
-    output logic                                          pilot_epoch,
-    output logic                                          data_epoch,
-    output logic         [     CHIP_W-1:0]                pilot_chip,
-    output logic         [     CHIP_W-1:0]                data_chip
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            tick,
+    input  logic                                            arm,
+    input  logic                                            start,
+    input  logic                                            channel_running,
+    input  logic                                            chip_advance,
+    input  logic         [     FRAC_W-1:0]                  code_frac,
+    input  logic                                            pilot_memory,
+    input  logic         [CODE_BASE_W-1:0]                  pilot_base,
+    input  logic         [            3:0]                  pilot_stages,
+    input  logic         [     CHIP_W-1:0]                  pilot_length,
+    input  logic         [ STAGES_MAX-1:0]                  pilot_taps1,
+    input  logic         [ STAGES_MAX-1:0]                  pilot_init1,
+    input  logic         [ STAGES_MAX-1:0]                  pilot_taps2,
+    input  logic         [ STAGES_MAX-1:0]                  pilot_init2,
+    input  logic         [      SEC_W-1:0]                  pilot_sec_length,
+    input  logic         [      SEC_W-1:0]                  pilot_sec_start,
+    input  logic         [    SEC_MAX-1:0]                  pilot_sec_bits,
+    input  logic                                            data_memory,
+    input  logic         [CODE_BASE_W-1:0]                  data_base,
+    input  logic         [            3:0]                  data_stages,
+    input  logic         [     CHIP_W-1:0]                  data_length,
+    input  logic         [ STAGES_MAX-1:0]                  data_taps1,
+    input  logic         [ STAGES_MAX-1:0]                  data_init1,
+    input  logic         [ STAGES_MAX-1:0]                  data_taps2,
+    input  logic         [ STAGES_MAX-1:0]                  data_init2,
+    input  logic         [      SEC_W-1:0]                  data_sec_length,
+    input  logic         [      SEC_W-1:0]                  data_sec_start,
+    input  logic         [    SEC_MAX-1:0]                  data_sec_bits,
+    input  dwk_weights_t                                    pilot_weights,
+    input  dwk_weights_t                                    data_weights,
+    input  logic         [SPACING_E_W-1:0]                  early_spacing,
+    input  logic         [SPACING_V_W-1:0]                  very_early_spacing,
+    output logic         [       TAPS-1:0][  REPLICA_W-1:0] replica,
+    output logic                                            pilot_epoch,
+    output logic                                            data_epoch,
+    output logic         [     CHIP_W-1:0]                  pilot_chip,
+    output logic         [     CHIP_W-1:0]                  data_chip,
+    output logic         [            1:0]                  fetch_req,
+    output logic         [            1:0][CODE_ADDR_W-1:0] fetch_addr,
+    input  logic         [            1:0]                  fetch_grant,
+    input  logic         [            1:0]                  fetch_valid,
+    input  logic         [CODE_WORD_W-1:0]                  fetch_data,
+    output logic         [            1:0]                  underrun
 );
 
   localparam int PILOT_WINDOW = 5;
@@ -56,6 +68,7 @@ module dwk_code_chan
 
   code_state_e                                   state;
   logic                                          running;
+  logic                                          fetching;
   logic                                          replica_enable;
   logic                                          step;
   logic        [PILOT_WINDOW-1:0]                pilot_window_chip;
@@ -111,6 +124,10 @@ module dwk_code_chan
   assign running = (state == CODE_RUN);
   assign step    = tick && chip_advance && running;
 
+  // Memory codes read the code SRAM while armed and while the channel runs.
+  // A stopped channel goes on stepping until its next arm but reads nothing.
+  assign fetching = (state == CODE_ARMED) || running && channel_running;
+
   // Replicas follow the state one edge later, with the tables and the window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -129,8 +146,11 @@ module dwk_code_chan
       .clk         (clk),
       .rst_n       (rst_n),
       .arm         (arm),
+      .active      (fetching),
       .tick        (tick),
       .step        (step),
+      .memory      (pilot_memory),
+      .base        (pilot_base),
       .stages      (pilot_stages),
       .length      (pilot_length),
       .taps1       (pilot_taps1),
@@ -143,7 +163,13 @@ module dwk_code_chan
       .window_chip (pilot_window_chip),
       .window_valid(pilot_window_valid),
       .prompt_index(pilot_chip),
-      .epoch       (pilot_epoch)
+      .epoch       (pilot_epoch),
+      .fetch_req   (fetch_req[0]),
+      .fetch_addr  (fetch_addr[0]),
+      .fetch_grant (fetch_grant[0]),
+      .fetch_valid (fetch_valid[0]),
+      .fetch_data  (fetch_data),
+      .underrun    (underrun[0])
   );
 
   dwk_code_window #(
@@ -152,8 +178,11 @@ module dwk_code_chan
       .clk         (clk),
       .rst_n       (rst_n),
       .arm         (arm),
+      .active      (fetching),
       .tick        (tick),
       .step        (step),
+      .memory      (data_memory),
+      .base        (data_base),
       .stages      (data_stages),
       .length      (data_length),
       .taps1       (data_taps1),
@@ -166,7 +195,13 @@ module dwk_code_chan
       .window_chip (data_window_chip),
       .window_valid(data_window_valid),
       .prompt_index(data_chip),
-      .epoch       (data_epoch)
+      .epoch       (data_epoch),
+      .fetch_req   (fetch_req[1]),
+      .fetch_addr  (fetch_addr[1]),
+      .fetch_grant (fetch_grant[1]),
+      .fetch_valid (fetch_valid[1]),
+      .fetch_data  (fetch_data),
+      .underrun    (underrun[1])
   );
 
   // ===========================================================================

@@ -114,11 +114,6 @@ module dwk_code_chk
         run |-> early >= 5'd1 && early <= 5'd16 && very_early >= 6'(early) && very_early <= 6'd32)
     else $error("channel %0d tap spacing %0d, %0d out of range", channel, early, very_early);
 
-    a_no_memory_code :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        run |-> !cfg[channel].pilot.memory && !cfg[channel].data.memory)
-    else $error("channel %0d running a memory code", channel);
-
     // Replicas
     for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
       logic signed [REPLICA_W-1:0] value;

@@ -4,27 +4,37 @@
 
 module dwk_code_window
   import dwk_pkg::*;
+  import dwk_code_pkg::*;
 #(
     parameter int WINDOW = 5
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  arm,
-    input  logic                  tick,
-    input  logic                  step,
-    input  logic [           3:0] stages,
-    input  logic [    CHIP_W-1:0] length,
-    input  logic [STAGES_MAX-1:0] taps1,
-    input  logic [STAGES_MAX-1:0] init1,
-    input  logic [STAGES_MAX-1:0] taps2,
-    input  logic [STAGES_MAX-1:0] init2,
-    input  logic [     SEC_W-1:0] sec_length,
-    input  logic [     SEC_W-1:0] sec_start,
-    input  logic [   SEC_MAX-1:0] sec_bits,
-    output logic [    WINDOW-1:0] window_chip,
-    output logic [    WINDOW-1:0] window_valid,
-    output logic [    CHIP_W-1:0] prompt_index,
-    output logic                  epoch
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   arm,
+    input  logic                   active,
+    input  logic                   tick,
+    input  logic                   step,
+    input  logic                   memory,
+    input  logic [CODE_BASE_W-1:0] base,
+    input  logic [            3:0] stages,
+    input  logic [     CHIP_W-1:0] length,
+    input  logic [ STAGES_MAX-1:0] taps1,
+    input  logic [ STAGES_MAX-1:0] init1,
+    input  logic [ STAGES_MAX-1:0] taps2,
+    input  logic [ STAGES_MAX-1:0] init2,
+    input  logic [      SEC_W-1:0] sec_length,
+    input  logic [      SEC_W-1:0] sec_start,
+    input  logic [    SEC_MAX-1:0] sec_bits,
+    output logic [     WINDOW-1:0] window_chip,
+    output logic [     WINDOW-1:0] window_valid,
+    output logic [     CHIP_W-1:0] prompt_index,
+    output logic                   epoch,
+    output logic                   fetch_req,
+    output logic [CODE_ADDR_W-1:0] fetch_addr,
+    input  logic                   fetch_grant,
+    input  logic                   fetch_valid,
+    input  logic [CODE_WORD_W-1:0] fetch_data,
+    output logic                   underrun
 );
 
   // The generator holds the chip that enters the window next, LEAD chips
@@ -47,13 +57,20 @@ module dwk_code_window
   logic                shift;
   logic                gen_chip;
   logic                gen_last;
+  logic                gold_chip;
+  logic                gold_last;
+  logic                memory_chip;
+  logic                memory_last;
+  logic                memory_ready;
+  logic                source_ready;
   logic [   SEC_W-1:0] sec_index;
   logic [SEC_SPAN-1:0] sec_table;
   logic                sec_bit;
   logic                prompt_last;
 
   // Generator
-  assign fill  = (fill_count != '0);
+  // A memory code fills the window only once its first word has arrived
+  assign fill  = (fill_count != '0) && source_ready;
   assign shift = fill || window_step;
 
   always_ff @(posedge clk) begin
@@ -68,22 +85,45 @@ module dwk_code_window
       .clk    (clk),
       .rst_n  (rst_n),
       .load   (arm),
-      .advance(shift),
+      .advance(shift && !memory),
       .stages (stages),
       .length (length),
       .taps1  (taps1),
       .init1  (init1),
       .taps2  (taps2),
       .init2  (init2),
-      .chip   (gen_chip),
-      .last   (gen_last)
+      .chip   (gold_chip),
+      .last   (gold_last)
   );
+
+  dwk_code_mem u_mem (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (arm),
+      .active     (active && memory),
+      .advance    (shift && memory),
+      .base       (base),
+      .length     (length),
+      .chip       (memory_chip),
+      .last       (memory_last),
+      .ready      (memory_ready),
+      .fetch_req  (fetch_req),
+      .fetch_addr (fetch_addr),
+      .fetch_grant(fetch_grant),
+      .fetch_valid(fetch_valid),
+      .fetch_data (fetch_data),
+      .underrun   (underrun)
+  );
+
+  assign gen_chip     = memory ? memory_chip : gold_chip;
+  assign gen_last     = memory ? memory_last : gold_last;
+  assign source_ready = !memory || memory_ready;
 
   // Secondary code
   // The table is widened to the full index range, so an index at or above
   // SEC_MAX reads zero instead of running off the staged bits.
-  assign sec_table = SEC_SPAN'(sec_bits);
-  assign sec_bit   = (sec_length != '0) && sec_table[sec_index];
+  assign sec_table    = SEC_SPAN'(sec_bits);
+  assign sec_bit      = (sec_length != '0) && sec_table[sec_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -56,17 +56,25 @@ module dwk_regs_check
   // ===========================================================================
   // Generator fields
   // ===========================================================================
+  localparam int WORD_CHIPS_W = 6;
+  localparam int WORD_SPAN_W = CHIP_W - WORD_CHIPS_W + 1;
+  localparam int WORD_END_W = CODE_BASE_W + 1;
+
   function automatic logic generator_ok(
       input logic [3:0] stages, input logic [CHIP_W-1:0] length, input logic [STAGES_MAX-1:0] taps1,
       input logic [STAGES_MAX-1:0] taps2, input logic [STAGES_MAX-1:0] init1,
       input logic [STAGES_MAX-1:0] init2, input logic [SEC_W-1:0] sec_length,
-      input logic [SEC_W-1:0] sec_start, input logic memory);
-    logic [STAGES_MAX-1:0] above;
-    logic [STAGES_MAX-1:0] top;
-    logic                  stages_ok;
-    logic                  taps_ok;
-    logic                  init_ok;
-    logic                  sec_ok;
+      input logic [SEC_W-1:0] sec_start, input logic memory, input logic [CODE_BASE_W-1:0] base);
+    logic [ STAGES_MAX-1:0] above;
+    logic [ STAGES_MAX-1:0] top;
+    logic                   stages_ok;
+    logic                   taps_ok;
+    logic                   init_ok;
+    logic                   sec_ok;
+    logic [WORD_SPAN_W-1:0] words;
+    logic [ WORD_END_W-1:0] word_end;
+    logic                   gold_ok;
+    logic                   memory_ok;
 
     stages_ok = stages >= 4'(STAGES_MIN) && stages <= 4'(STAGES_MAX);
     for (int bit_index = 0; bit_index < STAGES_MAX; bit_index++) begin
@@ -79,13 +87,19 @@ module dwk_regs_check
     init_ok = (init1 & above) == '0 && (init2 & above) == '0;
     sec_ok = sec_length <= SEC_W'(SEC_MAX) && (sec_length == '0 || sec_start < sec_length);
 
-    generator_ok = stages_ok && length != '0 && taps_ok && init_ok && sec_ok && !memory;
+    // A memory code must end within the code SRAM, ceil(LENGTH / 64) words from BASE
+    words = WORD_SPAN_W'(({1'b0, length} + (CHIP_W + 1)'(2 ** WORD_CHIPS_W - 1)) >> WORD_CHIPS_W);
+    word_end = WORD_END_W'(base) + WORD_END_W'(words);
+    gold_ok = stages_ok && taps_ok && init_ok;
+    memory_ok = length <= CHIP_W'(CODE_MEMORY_MAX) && word_end <= WORD_END_W'(CODE_WORDS);
+
+    generator_ok = length != '0 && sec_ok && (memory ? memory_ok : gold_ok);
   endfunction
 
-  // Memory codes are refused, so the base word and the secondary bits are not checked
+  // The secondary bits need no check
   logic unused_fields;
 
-  assign unused_fields = ^{pilot.base, pilot.sec_bits, data.base, data.sec_bits};
+  assign unused_fields = ^{pilot.sec_bits, data.sec_bits};
 
   // ===========================================================================
   // Rate limits
@@ -177,7 +191,8 @@ module dwk_regs_check
             pilot.init2,
             pilot.sec_length,
             pilot.sec_start,
-            pilot.memory
+            pilot.memory,
+            pilot.base
         );
         field_failed[CHECK_DATA] <= !generator_ok(
             data.stages,
@@ -188,7 +203,8 @@ module dwk_regs_check
             data.init2,
             data.sec_length,
             data.sec_start,
-            data.memory
+            data.memory,
+            data.base
         );
         field_failed[CHECK_SPACING] <= early_spacing == '0
                                     || early_spacing > SPACING_E_W'(16)

@@ -21,6 +21,9 @@ FRACTION = 1 << 32
 RATE_MAX = 0xE0000000 - 1
 SEC_MAX = 100
 START_MARGIN = 16
+CODE_WORDS = 4096
+WORD_BITS = 64
+MEMORY_MAX = 10230
 
 # Sample check modes
 NO_CHECK = 0
@@ -67,7 +70,37 @@ class Generator:
     def fields(self):
         values = (self.stages, self.length, self.taps1, self.init1, self.taps2, self.init2,
                   self.sec_length, self.sec_start)
-        return " ".join(f"{value:x}" for value in values) + f" {self.sec_bits:025x}"
+        return (" ".join(f"{value:x}" for value in values) + f" {self.sec_bits:025x}"
+                + f" {int(self.memory):x} {self.base:x}")
+
+    memory = False
+    base = 0
+
+
+class MemoryGenerator(Generator):
+    """A memory code of the image: chip i is bit i mod 64 of word base + i div 64."""
+
+    def __init__(self, rng, image, length, sec_length, base=None):
+        words = (length + WORD_BITS - 1) // WORD_BITS
+        self.memory = True
+        self.base = rng.randrange(CODE_WORDS - words + 1) if base is None else base
+        self.length = length
+        # Gold fields are not used and may hold anything
+        self.stages = rng.randrange(16)
+        self.taps1 = rng.getrandbits(14)
+        self.taps2 = rng.getrandbits(14)
+        self.init1 = rng.getrandbits(14)
+        self.init2 = rng.getrandbits(14)
+        self.sec_length = sec_length
+        self.sec_start = rng.randrange(sec_length) if sec_length else rng.randrange(SEC_MAX)
+        self.sec_bits = rng.getrandbits(SEC_MAX)
+        self.period = [(image[self.base + i // WORD_BITS] >> (i % WORD_BITS)) & 1
+                       for i in range(length)]
+        image_used.update(range(self.base, self.base + words))
+
+
+# Words that some memory code reads, written to the code SRAM by the testbench
+image_used = set()
 
 
 # Stages, primary length and secondary length of each generator shape. Short
@@ -85,10 +118,30 @@ SHAPES = (
 )
 
 
-def make_assignment(rng):
-    pilot = Generator(rng, *rng.choice(SHAPES))
-    data = Generator(rng, *rng.choice(SHAPES))
-    return pilot, data
+# Primary and secondary lengths of memory codes: within a word, whole words,
+# and one to three chips into a last word
+MEMORY_SHAPES = (
+    (1, 0),
+    (5, 3),
+    (63, 0),
+    (64, 7),
+    (65, 0),
+    (129, 2),
+    (130, 0),
+    (131, 100),
+    (200, 0),
+    (MEMORY_MAX, 0),
+)
+
+
+def make_generator(rng, image):
+    if image is not None and rng.random() < 0.5:
+        return MemoryGenerator(rng, image, *rng.choice(MEMORY_SHAPES))
+    return Generator(rng, *rng.choice(SHAPES))
+
+
+def make_assignment(rng, image=None):
+    return make_generator(rng, image), make_generator(rng, image)
 
 
 # ------------------------------------------------------------------------------
@@ -97,6 +150,7 @@ def make_assignment(rng):
 
 # Cases that every run must reach
 reached = {"taps before chip 0": 0, "samples after a secondary wrap": 0, "samples of a length-1 code": 0}
+memory_reached = {"samples of a memory code": 0, "memory code wraps": 0, "memory word crossings": 0}
 
 
 def replica(generator, absolute, fraction, offset, weights):
@@ -157,7 +211,7 @@ class Channel:
         self.previous_absolute = 0
 
 
-def build(seed, channel_count, sample_count):
+def build(seed, channel_count, sample_count, image=None):
     rng = random.Random(seed)
     assignments = []
     lines = []
@@ -184,12 +238,12 @@ def build(seed, channel_count, sample_count):
 
             # Arm, re-arm and start
             if channel.state in ("quiet", "stopped") and sample == channel.next_arm:
-                assignments.append(make_assignment(rng))
+                assignments.append(make_assignment(rng, image))
                 channel.arm(sample, len(assignments) - 1)
                 action, assignment_id = ARM, channel.assignment
                 mode = CHECK_QUIET
             elif channel.state == "armed" and sample == channel.rearm_at:
-                assignments.append(make_assignment(rng))
+                assignments.append(make_assignment(rng, image))
                 channel.assignment = len(assignments) - 1
                 channel.start_at = max(channel.start_at, sample + START_MARGIN)
                 channel.rearm_at = None
@@ -206,7 +260,7 @@ def build(seed, channel_count, sample_count):
             elif channel.state == "run" and sample >= channel.run_until:
                 # Restart with a new arm, or stop with no signal to the unit
                 if rng.random() < 0.5:
-                    assignments.append(make_assignment(rng))
+                    assignments.append(make_assignment(rng, image))
                     channel.arm(sample, len(assignments) - 1)
                     action, assignment_id = ARM, channel.assignment
                     mode = CHECK_QUIET
@@ -252,6 +306,12 @@ def build(seed, channel_count, sample_count):
                         reached["samples after a secondary wrap"] += 1
                     if generator.length == 1:
                         reached["samples of a length-1 code"] += 1
+                    if generator.memory:
+                        memory_reached["samples of a memory code"] += 1
+                        if moved and channel.absolute % generator.length == 0:
+                            memory_reached["memory code wraps"] += 1
+                        elif moved and channel.absolute % generator.length % WORD_BITS == 0:
+                            memory_reached["memory word crossings"] += 1
                 expected = [pilot_chip, data_chip,
                             int(moved and pilot_chip == 0), int(moved and data_chip == 0)]
                 expected += [replica(pilot, channel.absolute, fraction, offset, weights_pilot)
@@ -265,28 +325,126 @@ def build(seed, channel_count, sample_count):
     return assignments, lines
 
 
+# ------------------------------------------------------------------------------
+# Memory-code wraps of a whole band
+# ------------------------------------------------------------------------------
+
+# Every generator of the band has one length per phase, and all start on one
+# sample at 1/3 chip per sample, so all 24 cross words and wrap together. The
+# last phase wraps a full-length code with one chip in its last word.
+WRAP_PHASES = ((129, 2400), (130, 2400), (131, 2400), (159 * WORD_BITS + 1, 30600))
+WRAP_RATE = 0x5555_5555
+
+
+def build_wrap(seed, channel_count, image):
+    rng = random.Random(seed)
+    assignments = []
+    lines = []
+    sample = 0
+    for length, duration in WRAP_PHASES:
+        arm_sample = sample
+        start_sample = arm_sample + START_MARGIN
+        start_fraction = rng.getrandbits(32)
+        setups = []
+        for _ in range(channel_count):
+            pilot = MemoryGenerator(rng, image, length, rng.choice((0, 0, 3, 100)))
+            data = MemoryGenerator(rng, image, length, rng.choice((0, 0, 5)))
+            assignments.append((pilot, data))
+            setups.append((len(assignments) - 1, random_weights(rng), random_weights(rng),
+                           random_spacing(rng)))
+        absolute = 0
+        fraction = start_fraction
+        previous = 0
+        for sample in range(arm_sample, start_sample + duration):
+            advance_all = 0
+            if sample > start_sample:
+                total = fraction + WRAP_RATE
+                fraction = total % FRACTION
+                absolute += total // FRACTION
+                advance_all = absolute - previous
+                previous = absolute
+            for number, (assignment_id, weights_pilot, weights_data, spacing) in enumerate(setups):
+                pilot, data = assignments[assignment_id]
+                action = NO_ACTION
+                mode = CHECK_QUIET
+                expected = [0] * 10
+                advance = advance_all
+                line_fraction = fraction
+                if sample == arm_sample:
+                    action = ARM
+                elif sample < start_sample:
+                    advance = rng.getrandbits(1)
+                    line_fraction = rng.getrandbits(32)
+                else:
+                    mode = CHECK_RUN
+                    if sample == start_sample:
+                        action = START
+                        advance = rng.getrandbits(1)
+                    moved = action != START and advance == 1
+                    early, very_early = spacing
+                    offsets = (-very_early, -early, 0, early, very_early)
+                    pilot_chip = absolute % pilot.length
+                    data_chip = absolute % data.length
+                    if moved and pilot_chip == 0:
+                        memory_reached["memory code wraps"] += 1
+                    elif moved and pilot_chip % WORD_BITS == 0:
+                        memory_reached["memory word crossings"] += 1
+                    memory_reached["samples of a memory code"] += 1
+                    expected = [pilot_chip, data_chip,
+                                int(moved and pilot_chip == 0), int(moved and data_chip == 0)]
+                    expected += [replica(pilot, absolute, line_fraction, offset, weights_pilot)
+                                 for offset in offsets]
+                    expected.append(replica(data, absolute, line_fraction, 0, weights_data))
+                fields = [sample, 0, number, mode, action, assignment_id if action == ARM else 0,
+                          advance, line_fraction, *weights_pilot, *weights_data, *spacing, 0,
+                          *expected]
+                lines.append(" ".join(str(value) for value in fields))
+        sample += 1
+    return assignments, lines, sample
+
+
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Write code_cfg.txt and code_samples.txt.")
+    parser = argparse.ArgumentParser(
+        description="Write code_cfg.txt, code_memory.txt and code_samples.txt.")
     parser.add_argument("folder")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--channels", type=int, default=3)
     parser.add_argument("--samples", type=int, default=12000)
+    parser.add_argument("--memory", action="store_true", help="mix memory codes into the cases")
+    parser.add_argument("--wrap", action="store_true",
+                        help="every generator on memory codes of L mod 64 = 1, 2 and 3")
     args = parser.parse_args(argv)
 
-    assignments, lines = build(args.seed, args.channels, args.samples)
+    image = None
+    if args.memory or args.wrap:
+        image_rng = random.Random(args.seed + 1000)
+        image = [image_rng.getrandbits(WORD_BITS) for _ in range(CODE_WORDS)]
+
+    if args.wrap:
+        assignments, lines, samples = build_wrap(args.seed, args.channels, image)
+        checks = memory_reached
+    else:
+        assignments, lines = build(args.seed, args.channels, args.samples, image)
+        samples = args.samples
+        checks = dict(reached, **memory_reached) if image is not None else reached
+
     folder = Path(args.folder)
     folder.mkdir(parents=True, exist_ok=True)
     with open(folder / "code_cfg.txt", "w") as handle:
         handle.write(f"{len(assignments)}\n")
         for pilot, data in assignments:
             handle.write(f"{pilot.fields()} {data.fields()}\n")
+    with open(folder / "code_memory.txt", "w") as handle:
+        handle.write(f"{len(image_used)}\n")
+        for address in sorted(image_used):
+            handle.write(f"{address:x} {image[address]:016x}\n")
     with open(folder / "code_samples.txt", "w") as handle:
-        handle.write(f"{args.channels} {args.samples}\n")
+        handle.write(f"{args.channels} {samples}\n")
         handle.write("\n".join(lines) + "\n")
 
-    for case, count in reached.items():
+    for case, count in checks.items():
         print(f"{case}: {count}")
-    missing = [case for case, count in reached.items() if count == 0]
+    missing = [case for case, count in checks.items() if count == 0]
     if missing:
         print(f"not reached: {', '.join(missing)}", file=sys.stderr)
         return 1

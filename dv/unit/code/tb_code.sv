@@ -9,11 +9,17 @@ module tb_code;
   // Settings
   // ===========================================================================
 
-  localparam int NUM_CHANNELS = 3;
+  localparam int NUM_CHANNELS = 12;
   localparam int FIELDS = 27;
   localparam int GAP_MIN = 3;
   localparam int GAP_MAX = 5;
-  localparam int unsigned CYCLE_LIMIT = 200_000;
+  localparam int unsigned CYCLES_PER_SAMPLE = 6;
+  localparam int unsigned CYCLES_FIXED = 400_000;
+  localparam int STORED_W = CODE_WORD_W + CODE_CHECK_W;
+
+  // Code SRAM registers of band 0
+  localparam logic [APB_ADDR_W-1:0] CTRL = ADDR_CODE_CTRL;
+  localparam logic [APB_ADDR_W-1:0] WINDOW = ADDR_CODE_RAM;
 
   // Check modes and actions of a sample line
   localparam int NO_CHECK = 0;
@@ -49,13 +55,14 @@ module tb_code;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned cycle = 0;
+  int unsigned cycle_limit = CYCLES_FIXED;
   int unsigned errors = 0;
 
   always #5 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
+    if (cycle >= cycle_limit) begin
       $fatal(1, "watchdog expired after %0d cycles", cycle);
     end
   end
@@ -74,15 +81,26 @@ module tb_code;
 
   dwk_time_if #(.NUM_BANDS(1)) time_bus ();
   dwk_chan_if #(.NUM_CHANNELS(NUM_CHANNELS)) chan ();
+  dwk_bus_if #(.PORTS(1)) code_regs ();
+  dwk_fill_if #(.NUM_BANDS(1)) fill ();
+  logic ecc_single;
+  logic ecc_double;
+  logic code_underrun;
 
   dwk_code #(
       .NUM_BANDS   (1),
+      .BAND        (0),
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_code (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .time_in(time_bus),
-      .chan   (chan)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_in      (time_bus),
+      .chan         (chan),
+      .code_regs    (code_regs),
+      .fill         (fill),
+      .ecc_single   (ecc_single),
+      .ecc_double   (ecc_double),
+      .code_underrun(code_underrun)
   );
 
   initial begin
@@ -98,6 +116,13 @@ module tb_code;
     chan.cfg = '0;
     chan.chip_advance = '0;
     chan.code_frac = '0;
+    code_regs.req = '0;
+    code_regs.write = 1'b0;
+    code_regs.addr = '0;
+    code_regs.wdata = '0;
+    code_regs.strb = '0;
+    fill.req = '0;
+    fill.addr = '0;
   end
 
   // ===========================================================================
@@ -109,6 +134,9 @@ module tb_code;
   longint field[NUM_CHANNELS][FIELDS];
   int sample_file;
   int sample_count;
+  int channels;
+  logic [CODE_ADDR_W-1:0] image_addr[$];
+  logic [CODE_WORD_W-1:0] image_word[$];
 
   function automatic dwk_gen_cfg_t read_generator(input int file);
     dwk_gen_cfg_t code;
@@ -116,7 +144,7 @@ module tb_code;
     code = '0;
     count = $fscanf(
         file,
-        "%h %h %h %h %h %h %h %h %h",
+        "%h %h %h %h %h %h %h %h %h %h %h",
         code.stages,
         code.length,
         code.taps1,
@@ -125,9 +153,11 @@ module tb_code;
         code.init2,
         code.sec_length,
         code.sec_start,
-        code.sec_bits
+        code.sec_bits,
+        code.memory,
+        code.base
     );
-    if (count != 9) begin
+    if (count != 11) begin
       $fatal(1, "code case file: generator with %0d fields", count);
     end
     return code;
@@ -150,21 +180,43 @@ module tb_code;
     $fclose(file);
   endtask
 
+  task automatic read_image(input string folder);
+    int file;
+    int count;
+    logic [CODE_ADDR_W-1:0] address;
+    logic [CODE_WORD_W-1:0] value;
+    file = $fopen({folder, "/code_memory.txt"}, "r");
+    if (file == 0) begin
+      $fatal(1, "cannot open %s/code_memory.txt", folder);
+    end
+    if ($fscanf(file, "%d", count) != 1) begin
+      $fatal(1, "code_memory.txt has no count");
+    end
+    for (int index = 0; index < count; index++) begin
+      if ($fscanf(file, "%h %h", address, value) != 2) begin
+        $fatal(1, "code_memory.txt ends at word %0d", index);
+      end
+      image_addr.push_back(address);
+      image_word.push_back(value);
+    end
+    $fclose(file);
+  endtask
+
   task automatic open_samples(input string folder);
-    int channels;
     int fields;
     sample_file = $fopen({folder, "/code_samples.txt"}, "r");
     if (sample_file == 0) begin
       $fatal(1, "cannot open %s/code_samples.txt", folder);
     end
     fields = $fscanf(sample_file, "%d %d", channels, sample_count);
-    if (fields != 2 || channels != NUM_CHANNELS) begin
-      $fatal(1, "code_samples.txt is not for %0d channels", NUM_CHANNELS);
+    if (fields != 2 || channels < 1 || channels > NUM_CHANNELS) begin
+      $fatal(1, "code_samples.txt is not for 1 to %0d channels", NUM_CHANNELS);
     end
+    cycle_limit = CYCLES_FIXED + CYCLES_PER_SAMPLE * sample_count;
   endtask
 
   task automatic read_sample(input int sample);
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < channels; channel++) begin
       for (int index = 0; index < FIELDS; index++) begin
         if ($fscanf(sample_file, "%d", field[channel][index]) != 1) begin
           $fatal(1, "code_samples.txt ends in sample %0d", sample);
@@ -173,6 +225,189 @@ module tb_code;
       if (field[channel][F_SAMPLE] != sample || field[channel][F_CHANNEL] != channel) begin
         $fatal(1, "code_samples.txt out of order at sample %0d", sample);
       end
+    end
+  endtask
+
+  // ===========================================================================
+  // Code SRAM
+  // ===========================================================================
+
+  // Check bits built from the rule, not from the design's table
+  logic [CODE_CHECK_W-1:0] columns[CODE_WORD_W];
+  int unsigned scrub_interval = 0;
+  int unsigned flip_gap = 0;
+  int unsigned flips = 0;
+  int unsigned scrub_meetings = 0;
+  bit image_loaded = 1'b0;
+
+  initial begin
+    int index;
+    index = 0;
+    for (int value = 0; value < 256; value++) begin
+      if ($countones(value) == 3) begin
+        columns[index] = CODE_CHECK_W'(value);
+        index++;
+      end
+    end
+    for (int shift = 0; shift < 8; shift++) begin
+      columns[index+shift] = CODE_CHECK_W'((16'h1F1F << shift) >> 8);
+    end
+  end
+
+  function automatic logic [STORED_W-1:0] stored(input logic [CODE_WORD_W-1:0] data);
+    logic [CODE_CHECK_W-1:0] check;
+    check = '0;
+    for (int index = 0; index < CODE_WORD_W; index++) begin
+      if (data[index]) begin
+        check ^= columns[index];
+      end
+    end
+    return {check, data};
+  endfunction
+
+  // One access on the register bus, held until the acknowledge
+  task automatic bus(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                     input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
+                     output logic [APB_DATA_W-1:0] rdata, output logic err);
+    int wait_cycles;
+    code_regs.req[0] <= 1'b1;
+    code_regs.write  <= write;
+    code_regs.addr   <= addr;
+    code_regs.wdata  <= wdata;
+    code_regs.strb   <= strb;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!code_regs.ack[0]);
+    rdata = code_regs.rdata[0];
+    err   = code_regs.err[0];
+    code_regs.req[0] <= 1'b0;
+    if (wait_cycles > 32) begin
+      fail($sformatf("code register access at 0x%05x took %0d cycles", addr, wait_cycles));
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic bus_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata);
+    logic [APB_DATA_W-1:0] rdata;
+    logic err;
+    bus(1'b1, addr, wdata, 4'hF, rdata, err);
+    if (err) begin
+      fail($sformatf("write of 0x%05x refused", addr));
+    end
+  endtask
+
+  task automatic bus_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] rdata);
+    logic err;
+    bus(1'b0, addr, '0, 4'h0, rdata, err);
+    if (err) begin
+      fail($sformatf("read of 0x%05x refused", addr));
+    end
+  endtask
+
+  // Waits for the clear, writes the words of the memory codes and sets the
+  // scrubber
+  task automatic load_image();
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    image_loaded = 1'b0;
+    do begin
+      bus_read(CTRL + APB_ADDR_W'(CODE_STATUS), status);
+    end while (status[0] !== 1'b1);
+    for (int index = 0; index < image_addr.size(); index++) begin
+      bus_write(WINDOW + APB_ADDR_W'(8 * image_addr[index]), image_word[index][31:0]);
+      bus_write(WINDOW + APB_ADDR_W'(8 * image_addr[index] + 4), image_word[index][63:32]);
+    end
+    for (int index = 0; index < image_addr.size(); index += 97) begin
+      bus_read(WINDOW + APB_ADDR_W'(8 * image_addr[index]), low);
+      bus_read(WINDOW + APB_ADDR_W'(8 * image_addr[index] + 4), high);
+      if ({high, low} !== image_word[index]) begin
+        fail($sformatf(
+             "word %0d read back %016x, written %016x",
+             image_addr[index],
+             {
+               high, low
+             },
+             image_word[index]
+             ));
+      end
+      if (u_code.u_sram.u_array.g_flops.memory[image_addr[index]] !== stored(
+              image_word[index]
+          )) begin
+        fail($sformatf("word %0d stored with wrong check bits", image_addr[index]));
+      end
+    end
+    if (scrub_interval != 0) begin
+      bus_write(CTRL + APB_ADDR_W'(CODE_SCRUB), scrub_interval);
+    end
+    flips = 0;
+    image_loaded = 1'b1;
+  endtask
+
+  // Single-bit flips into clean words of the memory codes, between edges
+  always @(negedge clk) begin
+    int index;
+    logic [STORED_W-1:0] word;
+    if (rst_n && image_loaded && flip_gap != 0 && image_addr.size() != 0 && $urandom_range(
+            flip_gap - 1
+        ) == 0) begin
+      index = $urandom_range(image_addr.size() - 1);
+      word  = u_code.u_sram.u_array.g_flops.memory[image_addr[index]];
+      if (word === stored(image_word[index])) begin
+        word[$urandom_range(STORED_W-1)] ^= 1'b1;
+        u_code.u_sram.u_array.g_flops.memory[image_addr[index]] = word;
+        flips++;
+      end
+    end
+  end
+
+  // Scrub reads that wait behind a generator read of the same word
+  always @(posedge clk) begin
+    if (rst_n && u_code.u_sram.scrub_req) begin
+      for (int generator = 0; generator < 2 * NUM_CHANNELS; generator++) begin
+        if (u_code.u_sram.gen_grant[generator]
+            && u_code.u_sram.gen_addr[generator] == u_code.u_sram.scrub_addr) begin
+          scrub_meetings++;
+        end
+      end
+    end
+  end
+
+  // End of run: a full scrub pass, then every word clean and the counts
+  task automatic final_checks();
+    logic [APB_DATA_W-1:0] value;
+    int unsigned repaired_wait;
+    if (scrub_interval != 0) begin
+      flip_gap = 0;
+      repaired_wait = (scrub_interval + 4) * CODE_WORDS + 100;
+      cycle_limit += repaired_wait;
+      repeat (repaired_wait) @(posedge clk);
+      for (int index = 0; index < image_addr.size(); index++) begin
+        if (u_code.u_sram.u_array.g_flops.memory[image_addr[index]] !== stored(
+                image_word[index]
+            )) begin
+          fail($sformatf("word %0d not repaired by the scrubber", image_addr[index]));
+        end
+      end
+    end
+    bus_read(CTRL + APB_ADDR_W'(CODE_UNDERRUN), value);
+    if (value != 0) begin
+      fail($sformatf("CODE_UNDERRUN reads 0x%06x", value));
+    end
+    bus_read(CTRL + APB_ADDR_W'(CODE_ECC_DOUBLE), value);
+    if (value != 0) begin
+      fail($sformatf("CODE_ECC_DOUBLE counted %0d", value));
+    end
+    bus_read(CTRL + APB_ADDR_W'(CODE_ECC_SINGLE), value);
+    if (value < flips) begin
+      fail($sformatf("CODE_ECC_SINGLE counted %0d for %0d flips", value, flips));
+    end
+    $display("%0d single-bit flips, %0d corrected reads, %0d scrub reads behind a generator",
+             flips, value, scrub_meetings);
+    if (flip_gap != 0 && flips == 0) begin
+      fail("no bit was flipped");
     end
   endtask
 
@@ -290,7 +525,7 @@ module tb_code;
     int gap;
 
     if (field[0][F_RESET] != 0) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int channel = 0; channel < channels; channel++) begin
         index_mode[channel]   = NO_CHECK;
         replica_mode[channel] = NO_CHECK;
       end
@@ -299,12 +534,13 @@ module tb_code;
       repeat (2) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
+      load_image();
     end
 
     // Cycle k
     time_bus.tick  <= 1'b1;
     time_bus.t_now <= TIME_W'(sample);
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < channels; channel++) begin
       chan.chip_advance[channel] <= 1'(field[channel][F_ADVANCE]);
       chan.start[channel]        <= (field[channel][F_ACTION] == START);
       starts += int'(field[channel][F_ACTION] == START);
@@ -315,7 +551,7 @@ module tb_code;
     time_bus.tick     <= 1'b0;
     chan.start        <= '0;
     chan.chip_advance <= NUM_CHANNELS'($urandom);
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < channels; channel++) begin
       int assignment;
       assignment = int'(field[channel][F_ASSIGNMENT]);
       chan.code_frac[channel] <= FRAC_W'(field[channel][F_FRACTION]);
@@ -343,7 +579,7 @@ module tb_code;
     // Cycle k+2
     chan.arm      <= '0;
     chan.boundary <= '0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+    for (int channel = 0; channel < channels; channel++) begin
       chan.cfg[channel].pilot_weights.w0 <= WEIGHT_W'(field[channel][F_PILOT_WEIGHTS]);
       chan.cfg[channel].pilot_weights.w1 <= WEIGHT_W'(field[channel][F_PILOT_WEIGHTS+1]);
       chan.cfg[channel].pilot_weights.w6 <= WEIGHT_W'(field[channel][F_PILOT_WEIGHTS+2]);
@@ -372,18 +608,23 @@ module tb_code;
     if (!$value$plusargs("cases=%s", folder) && !$value$plusargs("test_dir=%s", folder)) begin
       $fatal(1, "no case folder, pass +cases=FOLDER");
     end
+    void'($value$plusargs("scrub=%d", scrub_interval));
+    void'($value$plusargs("flips=%d", flip_gap));
     read_codes(folder);
+    read_image(folder);
     open_samples(folder);
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    load_image();
 
     for (int sample = 0; sample < sample_count; sample ++) begin
       read_sample(sample);
       run_sample(sample);
     end
     $fclose(sample_file);
+    final_checks();
 
     $display("%0d samples: %0d running and %0d resting channel cycles checked", sample_count,
              run_checks, quiet_checks);

@@ -467,11 +467,12 @@ module tb_regs #(
 
   // Commit checks as the check table gives them
   function automatic bit generator_fails(logic [31:0] code, logic [31:0] taps, logic [31:0] init,
-                                         logic [31:0] sec);
+                                         logic [31:0] sec, logic [31:0] base);
     int unsigned stages;
     int unsigned length;
     int unsigned sec_length;
     int unsigned sec_start;
+    int unsigned words;
     logic [13:0] taps1, taps2, init1, init2;
     stages     = code[19:16];
     length     = code[13:0];
@@ -481,14 +482,15 @@ module tb_regs #(
     init2      = init[29:16];
     sec_length = sec[6:0];
     sec_start  = sec[14:8];
+    words      = (length + 63) / 64;
+    if (sec_length > 100) return 1'b1;
+    if (sec_length != 0 && sec_start >= sec_length) return 1'b1;
+    if (code[24]) return length < 1 || length > 10230 || base[11:0] + words > 4096;
     if (stages < 10 || stages > 14) return 1'b1;
     if (length < 1 || length > 16383) return 1'b1;
     if (!taps1[stages-1] || !taps2[stages-1]) return 1'b1;
     if ((taps1 >> stages) != 0 || (taps2 >> stages) != 0) return 1'b1;
     if ((init1 >> stages) != 0 || (init2 >> stages) != 0) return 1'b1;
-    if (sec_length > 100) return 1'b1;
-    if (sec_length != 0 && sec_start >= sec_length) return 1'b1;
-    if (code[24]) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -504,9 +506,9 @@ module tb_regs #(
     reference_length = m_stage[b]['h50/4][8] ? m_stage[b]['h24/4][13:0] : m_stage[b][0][13:0];
     scaled = longint'(k) * longint'(reference_length) << 32;
     fails[0] = generator_fails(m_stage[b]['h00/4], m_stage[b]['h04/4], m_stage[b]['h08/4],
-                               m_stage[b]['h10/4]);
+                               m_stage[b]['h10/4], m_stage[b]['h0C/4]);
     fails[1] = generator_fails(m_stage[b]['h24/4], m_stage[b]['h28/4], m_stage[b]['h2C/4],
-                               m_stage[b]['h34/4]);
+                               m_stage[b]['h34/4], m_stage[b]['h30/4]);
     fails[2] = de < 1 || de > 16 || dv < de || dv > 32;
     fails[3] = k < 1 || k > 20;
     fails[4] = rate == 0 || rate >= 64'hE000_0000;
@@ -989,7 +991,19 @@ module tb_regs #(
       commit_wait(b, 32'h0000_0003);
       write_reg(band_address(b, base), 32'h000A_0000);
       commit_wait(b, 32'h0000_0003);
+      // Memory codes: one word past the code SRAM, ending on its last word,
+      // longer than 10,230 chips, and a length of zero
+      write_reg(band_address(b, base + 'hC), 32'h0000_0FF1);
       write_reg(band_address(b, base), 32'h010A_03FF);
+      commit_wait(b, 32'h0000_0003);
+      write_reg(band_address(b, base + 'hC), 32'h0000_0FF0);
+      commit_wait(b, 32'h0000_0003);
+      write_reg(band_address(b, base + 'hC), 32'h0000_0000);
+      write_reg(band_address(b, base), 32'h0100_27F7);
+      commit_wait(b, 32'h0000_0003);
+      write_reg(band_address(b, base), 32'h0100_27F6);
+      commit_wait(b, 32'h0000_0003);
+      write_reg(band_address(b, base), 32'h0100_0000);
       commit_wait(b, 32'h0000_0003);
       write_reg(band_address(b, base), 32'h000E_3FFF);
       write_reg(band_address(b, base + 4), 32'h2001_2001);

@@ -1,0 +1,170 @@
+// =============================================================================
+// dwk_code_mem.sv : memory code generator with word prefetch
+// =============================================================================
+
+module dwk_code_mem
+  import dwk_pkg::*;
+  import dwk_code_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   load,
+    input  logic                   active,
+    input  logic                   advance,
+    input  logic [CODE_BASE_W-1:0] base,
+    input  logic [     CHIP_W-1:0] length,
+    output logic                   chip,
+    output logic                   last,
+    output logic                   ready,
+    output logic                   fetch_req,
+    output logic [CODE_ADDR_W-1:0] fetch_addr,
+    input  logic                   fetch_grant,
+    input  logic                   fetch_valid,
+    input  logic [CODE_WORD_W-1:0] fetch_data,
+    output logic                   underrun
+);
+
+  localparam int BIT_W = CHIP_W - WORD_INDEX_W;
+  localparam logic [BIT_W-1:0] LAST_BIT = '1;
+
+  // The current word shifts right as chips are used, so the chip at the index
+  // is always bit 0. The first word is kept for the wrap, where the word after
+  // the last one would otherwise be fetched with only L mod 64 chips of slack.
+  logic [      CHIP_W-1:0] index;
+  logic [ CODE_WORD_W-1:0] current_word;
+  logic [ CODE_WORD_W-1:0] next_word;
+  logic [ CODE_WORD_W-1:0] first_word;
+  logic                    loaded;
+  logic                    next_valid;
+
+  logic [WORD_INDEX_W-1:0] word;
+  logic [WORD_INDEX_W-1:0] last_word;
+  logic [      CHIP_W-1:0] last_index;
+  logic                    crossing;
+  logic                    wrap;
+  logic                    need_first;
+  logic                    need_next;
+
+  // One fetch at a time
+  logic                    request_first;
+  logic [WORD_INDEX_W-1:0] request_word;
+  logic                    in_flight;
+  logic                    flight_first;
+  logic                    flight_stale;
+  logic [WORD_INDEX_W-1:0] flight_word;
+  logic                    response_first;
+  logic                    response_next;
+
+  // Position
+  assign last_index = length - 1'b1;
+  assign word       = index[CHIP_W-1:BIT_W];
+  assign last_word  = last_index[CHIP_W-1:BIT_W];
+  assign last       = (index == last_index);
+  assign wrap       = advance && last;
+  assign crossing   = advance && !last && index[BIT_W-1:0] == LAST_BIT;
+  assign chip       = current_word[0];
+  assign ready      = loaded;
+
+  // Fetch needs
+  // No request is raised in an advance cycle, so the word it names is the
+  // one the generator is in when the request stands.
+  assign need_first = !loaded;
+  assign need_next  = loaded && !next_valid && word != last_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_req     <= 1'b0;
+      fetch_addr    <= '0;
+      request_first <= 1'b0;
+      request_word  <= '0;
+    end else if (load || fetch_grant) begin
+      fetch_req <= 1'b0;
+    end else if (!fetch_req && !in_flight && active && !advance && (need_first || need_next)) begin
+      fetch_req     <= 1'b1;
+      fetch_addr    <= need_first ? base : base + CODE_ADDR_W'(word) + 1'b1;
+      request_first <= need_first;
+      request_word  <= word;
+    end else if (!active) begin
+      fetch_req <= 1'b0;
+    end
+  end
+
+  // A fetch granted before a load, or in its cycle, returns stale data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight    <= 1'b0;
+      flight_first <= 1'b0;
+      flight_stale <= 1'b0;
+      flight_word  <= '0;
+    end else begin
+      if (fetch_req && fetch_grant) begin
+        in_flight    <= 1'b1;
+        flight_first <= request_first;
+        flight_stale <= load;
+        flight_word  <= request_word;
+      end else if (fetch_valid) begin
+        in_flight    <= 1'b0;
+        flight_stale <= 1'b0;
+      end else if (load) begin
+        flight_stale <= in_flight;
+      end
+    end
+  end
+
+  // A next word is kept only while the generator is still in the word that
+  // asked for it
+  assign response_first = fetch_valid && !flight_stale && !load && flight_first;
+  assign response_next  = fetch_valid && !flight_stale && !load && !flight_first && loaded
+                       && !advance && flight_word == word;
+
+  // ===========================================================================
+  // Words
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      index        <= '0;
+      current_word <= '0;
+      next_word    <= '0;
+      first_word   <= '0;
+      loaded       <= 1'b0;
+      next_valid   <= 1'b0;
+    end else if (load) begin
+      index      <= '0;
+      loaded     <= 1'b0;
+      next_valid <= 1'b0;
+    end else begin
+      if (response_first) begin
+        current_word <= fetch_data;
+        first_word   <= fetch_data;
+        loaded       <= 1'b1;
+      end else if (wrap) begin
+        current_word <= first_word;
+        next_valid   <= 1'b0;
+      end else if (crossing) begin
+        current_word <= next_word;
+        next_valid   <= 1'b0;
+      end else if (advance) begin
+        current_word <= current_word >> 1;
+      end
+
+      if (response_next) begin
+        next_word  <= fetch_data;
+        next_valid <= 1'b1;
+      end
+
+      if (advance) begin
+        index <= last ? '0 : index + 1'b1;
+      end
+    end
+  end
+
+  // Underrun
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      underrun <= 1'b0;
+    end else begin
+      underrun <= active && advance && !load && (!loaded || crossing && !next_valid);
+    end
+  end
+
+endmodule

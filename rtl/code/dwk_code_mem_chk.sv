@@ -1,0 +1,39 @@
+// =============================================================================
+// dwk_code_mem_chk.sv : bound assertions for dwk_code_mem
+// =============================================================================
+
+module dwk_code_mem_chk
+  import dwk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic active,
+    input logic advance,
+    input logic fetch_req,
+    input logic fetch_grant,
+    input logic fetch_valid,
+    input logic in_flight,
+    input logic loaded,
+    input logic next_valid,
+    input logic crossing
+);
+
+  a_one_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_req |-> !in_flight)
+  else $error("memory code fetch asked while one is in flight");
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_grant |-> fetch_req)
+  else $error("memory code fetch granted without a request");
+
+  a_valid_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> in_flight)
+  else $error("memory code word delivered with no fetch in flight");
+
+  a_word_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && advance && !load |-> loaded && (!crossing || next_valid))
+  else $error("memory code stepped into a word not yet received");
+
+endmodule

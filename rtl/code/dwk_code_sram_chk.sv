@@ -1,0 +1,161 @@
+// =============================================================================
+// dwk_code_sram_chk.sv : bound assertions for dwk_code_sram
+// =============================================================================
+
+module dwk_code_sram_chk
+  import dwk_pkg::*;
+  import dwk_code_pkg::*;
+#(
+    parameter int GENERATORS = 2 * CHANNELS
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic [ GENERATORS-1:0]                  gen_req,
+    input logic [ GENERATORS-1:0]                  gen_grant,
+    input logic [ GENERATORS-1:0]                  gen_valid,
+    input logic [ GENERATORS-1:0][CODE_ADDR_W-1:0] gen_addr,
+    input logic                                    host_req,
+    input logic                                    host_write,
+    input logic                                    host_grant,
+    input logic                                    host_valid,
+    input logic                                    fill_req,
+    input logic [CODE_ADDR_W-1:0]                  fill_addr,
+    input logic                                    fill_grant,
+    input logic                                    fill_valid,
+    input logic                                    scrub_req,
+    input logic                                    scrub_grant,
+    input logic [CODE_ADDR_W-1:0]                  scrub_addr,
+    input logic                                    writeback,
+    input logic                                    ready,
+    input logic                                    ram_en,
+    input logic                                    ram_we
+);
+
+  localparam int CLEAR_CYCLES = CODE_WORDS;
+  localparam int SINCE_W = $clog2(CLEAR_CYCLES + 1);
+  localparam int GRANTS = GENERATORS + 3;
+
+  logic [ GRANTS-1:0] grants;
+  logic               any_grant;
+  logic [SINCE_W-1:0] since_reset;
+  logic               settled;
+
+  // Deliveries are compared with grants after reset only
+  assign settled   = since_reset > SINCE_W'(FILL_LATENCY);
+
+  assign grants    = {gen_grant, host_grant, fill_grant, scrub_grant};
+  assign any_grant = grants != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (since_reset != SINCE_W'(CLEAR_CYCLES)) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Arbiter
+  // ===========================================================================
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grants))
+  else $error("code SRAM granted %b in one cycle", grants);
+
+  a_gen_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (gen_grant & ~gen_req) == '0)
+  else $error("code SRAM granted a generator that did not ask");
+
+  a_host_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) host_grant |-> host_req && gen_req == '0)
+  else $error("code SRAM host grant out of order");
+
+  a_fill_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_grant |-> fill_req && !host_req && gen_req == '0)
+  else $error("code SRAM fill grant out of order");
+
+  a_scrub_grant_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_grant |-> scrub_req && !fill_req && !host_req && gen_req == '0)
+  else $error("code SRAM scrub grant out of order");
+
+  // ===========================================================================
+  // Locked pair
+  // ===========================================================================
+  a_scrub_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_grant |=> !any_grant && !ram_en ##1 !any_grant && !ram_en)
+  else $error("access inside a locked scrub read");
+
+  a_writeback_after_scrub :
+  assert property (@(posedge clk) disable iff (!rst_n) writeback |-> $past(
+      scrub_grant, FILL_LATENCY
+  ) && !any_grant && ram_en && ram_we)
+  else $error("scrub write-back outside its locked pair");
+
+  // ===========================================================================
+  // Clear
+  // ===========================================================================
+  a_clear_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready == (since_reset == SINCE_W'(CLEAR_CYCLES)))
+  else $error("code SRAM ready %b after %0d cycles", ready, since_reset);
+
+  a_clear_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !ready |-> !any_grant)
+  else $error("code SRAM granted during the clear");
+
+  // ===========================================================================
+  // Deliveries
+  // ===========================================================================
+  a_fill_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> fill_valid == $past(
+      fill_grant, FILL_LATENCY
+  ))
+  else $error("fill read delivered out of step with its grant");
+
+  a_host_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> host_valid == $past(
+      host_grant && !host_write, FILL_LATENCY
+  ))
+  else $error("window read delivered out of step with its grant");
+
+  for (genvar generator = 0; generator < GENERATORS; generator++) begin : g_generator
+    a_gen_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) settled |-> gen_valid[generator] == $past(
+        gen_grant[generator], FILL_LATENCY
+    ))
+    else $error("generator %0d word delivered out of step with its grant", generator);
+  end
+
+  // Fill master holds its request and address until the grant
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_req && !fill_grant |=> fill_req && $stable(
+      fill_addr
+  ))
+  else $error("fill request dropped or moved before its grant");
+
+  // ===========================================================================
+  // Cover
+  // ===========================================================================
+  logic scrub_meets_generator;
+
+  always_comb begin
+    scrub_meets_generator = 1'b0;
+    for (int generator = 0; generator < GENERATORS; generator++) begin
+      scrub_meets_generator |= gen_grant[generator] && gen_addr[generator] == scrub_addr;
+    end
+    scrub_meets_generator &= scrub_req;
+  end
+
+  c_scrub_meets_generator :
+  cover property (@(posedge clk) disable iff (!rst_n) scrub_meets_generator);
+
+  c_writeback :
+  cover property (@(posedge clk) disable iff (!rst_n) writeback);
+
+  c_host_waits_for_generator :
+  cover property (@(posedge clk) disable iff (!rst_n) host_req && gen_grant != '0);
+
+endmodule
