@@ -34,6 +34,14 @@ bind dwk_corr dwk_corr_chk #(
     .latch_read    (chan_latch_data)
 );
 
+bind dwk_corr_chan dwk_corr_chan_chk u_chan_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .epoch_seen (epoch_seen),
+    .epochs_done(epochs_done),
+    .epochs_last(epochs_last)
+);
+
 bind dwk_corr_acc dwk_corr_acc_chk u_acc_chk (
     .clk       (clk),
     .rst_n     (rst_n),

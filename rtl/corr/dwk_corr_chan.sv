@@ -78,6 +78,7 @@ module dwk_corr_chan
   logic ref_epoch;
   logic epoch_seen;
   logic epochs_done;
+  logic epochs_last;
   logic [EPOCHS_W-1:0] epoch_count;
   logic [EPOCH_COUNT_W-1:0] epochs_since_start;
   logic commit_now;
@@ -92,7 +93,7 @@ module dwk_corr_chan
   assign ref_epoch = cfg.ref_data ? data_epoch : pilot_epoch;
   assign epoch_seen = rst_n && tick_d1 && running && ref_epoch;
   assign epochs_done = {1'b0, epoch_count} + 1'b1 == {1'b0, cfg.epochs};
-  assign boundary = epoch_seen && epochs_done;
+  assign boundary = epoch_seen && epochs_last;
 
   // A channel in its start cycle already counts as running
   assign commit_now = commit_select && state != CH_RUN && !start;
@@ -131,6 +132,18 @@ module dwk_corr_chan
       start_due <= 1'b0;
     end else begin
       start_due <= !load_start && cfg.start_time == next_time;
+    end
+  end
+
+  // The epoch compare is registered a cycle ahead, so the boundary that
+  // selects the NCO step comes straight from registers. The count and K
+  // never change in the cycle before a reference epoch, and the count is
+  // already zero at a start because a channel only leaves RUN at a boundary.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epochs_last <= 1'b0;
+    end else begin
+      epochs_last <= epochs_done;
     end
   end
 
