@@ -1,0 +1,609 @@
+# ==============================================================================
+# acq_model.py : bit-true acquisition engine and decimator model
+# ==============================================================================
+
+import argparse
+import importlib.util
+import sys
+from dataclasses import dataclass, field, replace
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+if sys.path and Path(sys.path[0] or ".").resolve() == ROOT / "dv" / "model":
+    sys.path[0] = str(ROOT)
+
+import numpy as np
+
+from dv.model import lfsr
+from dv.model import signal as stimulus
+
+# ------------------------------------------------------------------------------
+# Constants
+# ------------------------------------------------------------------------------
+
+PAIR = 15
+SNAPSHOT = 16368
+SNAPSHOT_INPUT = SNAPSHOT // 2 * PAIR
+SNAPSHOT_RATE = stimulus.SAMPLE_RATE * 2 / PAIR
+CORRELATORS = 256
+PASS_CYCLES = 16668
+CAPTURE_CYCLES = SNAPSHOT_INPUT * 3
+POWER_SHIFT = 11
+CODE_MIN, CODE_MAX = -8, 7
+MAX_GOLD_LENGTH = 16383
+MAX_MEMORY_LENGTH = 10230
+CODE_WORDS = 4096
+MASK32 = (1 << 32) - 1
+
+# Registers, offsets from the acquisition block
+ACQ_BASE = 0x02000
+ACQ_STATUS = 0x000
+ACQ_CMD = 0x004
+ACQ_SNAP_T0_LO = 0x008
+ACQ_SNAP_T0_HI = 0x00C
+ACQ_JOB_CODE = 0x020
+ACQ_JOB_TAPS = 0x024
+ACQ_JOB_INIT = 0x028
+ACQ_JOB_BASE = 0x02C
+ACQ_JOB_MODE = 0x030
+ACQ_JOB_DOPPLER = 0x034
+ACQ_JOB_STEP = 0x038
+ACQ_JOB_BINS = 0x03C
+ACQ_JOB_HYP = 0x040
+ACQ_JOB_THRESHOLD = 0x044
+ACQ_JOB_TAG = 0x048
+ACQ_RES_STATUS = 0x060
+ACQ_RES_MAIN = 0x064
+ACQ_RES_SECOND = 0x068
+ACQ_RES_HYP = 0x06C
+ACQ_RES_SECOND_HYP = 0x070
+ACQ_RES_T0_LO = 0x074
+ACQ_RES_T0_HI = 0x078
+
+CMD_PUSH = 1
+CMD_ABORT = 2
+CMD_POP = 4
+
+STATUS_JOBS = 0x7
+STATUS_RESULTS = 0x7 << 4
+STATUS_BUSY = 1 << 8
+STATUS_SNAP_VALID = 1 << 9
+STATUS_SNAP_BAND = 1 << 10
+
+RESULT_VALID = 1 << 0
+RESULT_DETECTED = 1 << 1
+RESULT_ABORTED = 1 << 2
+RESULT_BAND = 1 << 3
+RESULT_BOC = 1 << 4
+
+# Truth kinds of a result check (dv/unit/acq/tb_acq_unit.sv reads the same numbers)
+TRUTH_NONE = 0
+TRUTH_SIGNAL = 1
+TRUTH_NOISE = 2
+
+# T0 of a check: an offset from the segment start, or one of these
+SEEN_T0 = -1
+ZERO_T0 = -2
+
+# Carrier table of the channels
+TABLE_INDEX = np.arange(64)
+COS_TABLE = np.floor(6.0 * np.cos(2.0 * np.pi * (TABLE_INDEX + 0.5) / 64) + 0.5).astype(np.int64)
+SIN_TABLE = np.floor(6.0 * np.sin(2.0 * np.pi * (TABLE_INDEX + 0.5) / 64) + 0.5).astype(np.int64)
+
+
+# ------------------------------------------------------------------------------
+# Decimator
+# ------------------------------------------------------------------------------
+
+def decimate(codes, first, shift, count=SNAPSHOT):
+    """Requantized codes of count outputs from input sample first (a pair boundary)."""
+    if first % PAIR:
+        raise ValueError(f"first sample {first} is not a pair boundary")
+    pairs = -(-count // 2)
+    levels = 2 * np.asarray(codes[first:first + pairs * PAIR], dtype=np.int64) + 1
+    if len(levels) != pairs * PAIR:
+        raise ValueError(f"{pairs * PAIR} input samples needed from {first}, "
+                         f"{len(levels)} given")
+    block = levels.reshape(pairs, PAIR)
+    output_a = 2 * block[:, 0:7].sum(axis=1) + block[:, 7]
+    output_b = block[:, 7] + 2 * block[:, 8:15].sum(axis=1)
+    values = np.stack([output_a, output_b], axis=1).reshape(-1)[:count]
+    return np.clip(values >> (shift + 1), CODE_MIN, CODE_MAX)
+
+
+def snapshot(i_codes, q_codes, first, shift):
+    """Snapshot levels sI and sQ of a capture starting at input sample first."""
+    return (2 * decimate(i_codes, first, shift) + 1,
+            2 * decimate(q_codes, first, shift) + 1)
+
+
+# ------------------------------------------------------------------------------
+# Jobs
+# ------------------------------------------------------------------------------
+
+@dataclass
+class Job:
+    band: int = 0
+    memory: bool = False
+    length: int = 4092
+    stages: int = 13
+    taps1: int = 0
+    taps2: int = 0
+    init1: int = 0
+    init2: int = 0
+    base: int = 0
+    boc: bool = True
+    reuse: bool = False
+    shift: int = 2
+    doppler: int = 0
+    step: int = 0
+    bins: int = 1
+    first: int = 0
+    count: int = 256
+    threshold: int = 512
+    tag: int = 0
+
+    @classmethod
+    def gold(cls, code, **fields):
+        return cls(length=code.length, stages=code.stages, taps1=code.taps1,
+                   taps2=code.taps2, init1=code.init1, init2=code.init2, **fields)
+
+    def registers(self):
+        """Job register offsets and values, in writing order."""
+        return [
+            (ACQ_JOB_CODE, (self.length & 0x3FFF) | ((self.stages & 0xF) << 16)
+             | (int(self.memory) << 24)),
+            (ACQ_JOB_TAPS, (self.taps1 & 0x3FFF) | ((self.taps2 & 0x3FFF) << 16)),
+            (ACQ_JOB_INIT, (self.init1 & 0x3FFF) | ((self.init2 & 0x3FFF) << 16)),
+            (ACQ_JOB_BASE, self.base & 0xFFF),
+            (ACQ_JOB_MODE, (self.band & 1) | (int(self.boc) << 4) | (int(self.reuse) << 8)
+             | ((self.shift & 0xF) << 12)),
+            (ACQ_JOB_DOPPLER, self.doppler & MASK32),
+            (ACQ_JOB_STEP, self.step & MASK32),
+            (ACQ_JOB_BINS, self.bins & 0xFF),
+            (ACQ_JOB_HYP, (self.first & 0x7FFF) | ((self.count & 0x7FFF) << 16)),
+            (ACQ_JOB_THRESHOLD, self.threshold & 0xFFFF),
+            (ACQ_JOB_TAG, self.tag & 0xFFFF),
+        ]
+
+    def valid(self, num_bands):
+        if self.band >= num_bands:
+            return False
+        two_length = 2 * self.length
+        if self.memory:
+            if not 1 <= self.length <= MAX_MEMORY_LENGTH:
+                return False
+            if self.base + -(-self.length // 64) > CODE_WORDS:
+                return False
+        else:
+            if not lfsr.MIN_STAGES <= self.stages <= lfsr.MAX_STAGES:
+                return False
+            if not 1 <= self.length <= MAX_GOLD_LENGTH:
+                return False
+            top = 1 << (self.stages - 1)
+            for taps in (self.taps1, self.taps2):
+                if not taps & top or taps >> self.stages:
+                    return False
+            for init in (self.init1, self.init2):
+                if init >> self.stages:
+                    return False
+        return self.bins >= 1 and 1 <= self.count <= two_length and self.first < two_length
+
+    def bin_word(self, index):
+        return (self.doppler + index * self.step) & MASK32
+
+    def status(self, detected=False, aborted=False):
+        return (RESULT_VALID | (RESULT_DETECTED if detected else 0)
+                | (RESULT_ABORTED if aborted else 0) | (self.band << 3)
+                | (int(self.boc) << 4) | ((self.tag & 0xFFFF) << 16))
+
+
+def signed32(word):
+    word &= MASK32
+    return word - (1 << 32) if word >> 31 else word
+
+
+def doppler_word(hertz):
+    """Carrier frequency in cycles per snapshot sample times 2^32, as a register word."""
+    return int(round(hertz / SNAPSHOT_RATE * 2 ** 32)) & MASK32
+
+
+def code_words(chips, base, words=None):
+    """Code SRAM words holding the chips from word base on, chip i at bit i mod 64."""
+    words = [0] * CODE_WORDS if words is None else list(words)
+    for index, chip in enumerate(np.asarray(chips, dtype=np.int64)):
+        if chip:
+            words[base + index // 64] |= 1 << (index % 64)
+    return words
+
+
+def job_cycles(job, capture=True):
+    """Cycles from the push to the result within the budgets of the specification."""
+    passes = job.bins * -(-job.count // CORRELATORS)
+    fill = 0 if capture else job.length
+    return (CAPTURE_CYCLES + PAIR * 3 if capture else 0) + fill + passes * PASS_CYCLES + 1000
+
+
+def job_chips(job, code_memory=None):
+    """Replica chip bits c(i), i = 0 .. L - 1."""
+    if job.memory:
+        return np.array([(int(code_memory[job.base + index // 64]) >> (index % 64)) & 1
+                         for index in range(job.length)], dtype=np.uint8)
+    return lfsr.gold(job.taps1, job.init1, job.taps2, job.init2, job.stages, job.length,
+                     job.length)
+
+
+# ------------------------------------------------------------------------------
+# Search
+# ------------------------------------------------------------------------------
+
+@dataclass
+class Result:
+    status: int
+    main: int = 0
+    second: int = 0
+    hyp: int = 0
+    bin: int = 0
+    second_hyp: int = 0
+    t0: int = 0
+    powers: np.ndarray = field(default=None, repr=False)
+
+    @property
+    def detected(self):
+        return bool(self.status & RESULT_DETECTED)
+
+    @property
+    def hyp_word(self):
+        return (self.hyp & 0x7FFF) | ((self.bin & 0xFF) << 16)
+
+
+def replica_quarters(chips, boc):
+    """Replica values per quarter chip q = 2j + u, for the sine (and cosine) phase."""
+    value = 1 - 2 * np.asarray(chips, dtype=np.int64)
+    per_quarter = np.repeat(value, 4)
+    quarter = np.tile(np.arange(4), len(value))
+    if not boc:
+        return [per_quarter]
+    half = quarter >> 1
+    sine = per_quarter * (1 - 2 * half)
+    cosine = sine * (1 - 2 * (quarter & 1))
+    return [sine, cosine]
+
+
+def hypotheses(job):
+    return (job.first + np.arange(job.count, dtype=np.int64)) % (2 * job.length)
+
+
+def wrap_samples(job, hyps):
+    """First sample of the second partial sum for each hypothesis."""
+    return np.where(hyps > 0, 2 * (2 * job.length - hyps), 4 * job.length)
+
+
+def wipe_off(snap_i, snap_q, word):
+    n = np.arange(SNAPSHOT, dtype=np.int64)
+    index = ((n * word) & MASK32) >> 26
+    cosine = COS_TABLE[index]
+    sine = SIN_TABLE[index]
+    return snap_i * cosine + snap_q * sine, snap_q * cosine - snap_i * sine
+
+
+def powers(job, snap_i, snap_q, chips, chunk=512, split=True):
+    """R(b, h) for every bin and every hypothesis of the job, in processing order.
+
+    With split False the difference of the partial sums is left out, as a
+    check that a case depends on it.
+    """
+    hyps = hypotheses(job)
+    wraps = wrap_samples(job, hyps)
+    quarters = replica_quarters(chips, job.boc)
+    period = 4 * job.length
+    n = np.arange(SNAPSHOT, dtype=np.int64)
+
+    # Wiped-off samples of every bin as columns, I then Q
+    columns = []
+    for index in range(job.bins):
+        x_i, x_q = wipe_off(np.asarray(snap_i, dtype=np.int64),
+                            np.asarray(snap_q, dtype=np.int64), job.bin_word(index))
+        columns += [x_i, x_q]
+    wiped = np.stack(columns, axis=1).astype(np.float64)
+
+    result = np.zeros((job.bins, job.count), dtype=np.int64)
+    for start in range(0, job.count, chunk):
+        part = hyps[start:start + chunk]
+        quarter = (2 * part[:, None] + n[None, :]) % period
+        first = n[None, :] < wraps[start:start + chunk, None]
+        plus = np.zeros((len(part), job.bins), dtype=np.int64)
+        minus = np.zeros((len(part), job.bins), dtype=np.int64)
+        for table in quarters:
+            replica = table[quarter].astype(np.float64)
+            # Sums are integers below 2^22, exact in double precision
+            total = np.rint(replica @ wiped).astype(np.int64)
+            sum1 = np.rint((replica * first) @ wiped).astype(np.int64)
+            sum2 = total - sum1
+            for column in range(2):
+                one = sum1[:, column::2]
+                two = sum2[:, column::2]
+                plus += (one + two) ** 2
+                minus += (one - two) ** 2
+        if not split:
+            minus = plus
+        result[:, start:start + chunk] = (np.maximum(plus, minus) >> POWER_SHIFT).T
+    return result
+
+
+def circular_distance(first, second, two_length):
+    difference = np.abs(np.asarray(first, dtype=np.int64) - second) % two_length
+    return np.minimum(difference, two_length - difference)
+
+
+def peak_search(job, table, circular=True, any_bin=False):
+    """Main and second peak of R(b, h) laid out as [bin, i].
+
+    circular False and any_bin True give wrong variants of the rules, as
+    checks that a case tells them apart.
+    """
+    hyps = hypotheses(job)
+    flat = int(np.argmax(table))
+    best_bin, best_index = divmod(flat, job.count)
+    main = int(table[best_bin, best_index])
+    main_hyp = int(hyps[best_index])
+
+    if circular:
+        far = circular_distance(hyps, main_hyp, 2 * job.length) > 2
+    else:
+        far = np.abs(hyps - main_hyp) > 2
+    if any_bin:
+        others = np.where(far[None, :], table, -1)
+        others[best_bin, best_index] = -1
+        flat = int(np.argmax(others))
+        other_bin, index = divmod(flat, job.count)
+        second = int(others[other_bin, index])
+        detected = 256 * main >= job.threshold * second
+        return Result(status=job.status(detected=detected), main=main, second=second,
+                      hyp=main_hyp, bin=best_bin, second_hyp=int(hyps[index]))
+    second = second_hyp = 0
+    if far.any():
+        row = np.where(far, table[best_bin], -1)
+        index = int(np.argmax(row))
+        second = int(row[index])
+        second_hyp = int(hyps[index])
+
+    detected = 256 * main >= job.threshold * second
+    return Result(status=job.status(detected=detected), main=main, second=second,
+                  hyp=main_hyp, bin=best_bin, second_hyp=second_hyp)
+
+
+def search(job, snap_i, snap_q, chips, t0=0):
+    table = powers(job, snap_i, snap_q, chips)
+    result = peak_search(job, table)
+    result.t0 = t0
+    result.powers = table
+    return result
+
+
+def aborted(job):
+    return Result(status=job.status(aborted=True))
+
+
+# ------------------------------------------------------------------------------
+# Floating-point truth of a trial
+# ------------------------------------------------------------------------------
+
+@dataclass
+class Trial:
+    """One signal or noise-only input segment and the truth of its capture."""
+    seed: int
+    i_codes: np.ndarray
+    q_codes: np.ndarray
+    satellite: stimulus.Satellite = None
+
+    def true_hypothesis(self, first, length):
+        """Half chips at input sample first, where snapshot sample 0 begins."""
+        if self.satellite is None:
+            return 0.0
+        phase = float(stimulus.code_chips(self.satellite, np.array([float(first)]))[0])
+        return (2.0 * phase) % (2 * length)
+
+    def true_word(self):
+        if self.satellite is None:
+            return 0.0
+        return self.satellite.doppler / SNAPSHOT_RATE * 2 ** 32
+
+
+def satellite(chips, doppler, code_phase, cn0, symbols=None, weights=(0.0, 1.0, 0.0),
+              carrier_phase=0.0):
+    """One E1 code, with one symbol (0 or 1) per code period when symbols are given."""
+    part = stimulus.Component(chips=np.asarray(chips, dtype=np.uint8), secondary=symbols,
+                              weights=weights)
+    return stimulus.Satellite(components=[part], carrier=stimulus.E1_CARRIER,
+                              chip_rate=1.023e6, doppler=doppler, carrier_phase=carrier_phase,
+                              code_phase=code_phase, cn0=cn0)
+
+
+def phase_for(hypothesis, doppler, first=None):
+    """Code phase at input sample 0 that puts the half chip hypothesis at input sample first."""
+    first = CAPTURE_OFFSET if first is None else first
+    chip_rate = 1.023e6 * (1.0 + doppler / stimulus.E1_CARRIER)
+    return hypothesis / 2 - first * chip_rate / stimulus.SAMPLE_RATE
+
+
+def trial_of(satellites, seed, gain, count=None):
+    """Quantized samples of the satellites with noise. The first one is the truth."""
+    count = SEGMENT_LENGTH if count is None else count
+    i_codes, q_codes = stimulus.generate(satellites, count, gain=gain, seed=seed)
+    return Trial(seed=seed, i_codes=i_codes, q_codes=q_codes,
+                 satellite=satellites[0] if satellites else None)
+
+
+def signal_trial(seed, chips, start, count, doppler, carrier_phase, cn0, gain,
+                 symbols=None, weights=(0.0, 1.0, 0.0), code_phase=0.0):
+    """Samples of one satellite with noise, sample 0 at input sample start."""
+    source = satellite(chips, doppler, code_phase, cn0, symbols, weights, carrier_phase)
+    i_codes, q_codes = stimulus.generate([source], count, start=start, gain=gain, seed=seed)
+    return Trial(seed=seed, i_codes=i_codes, q_codes=q_codes, satellite=source)
+
+
+def noise_trial(seed, count, gain):
+    i_codes, q_codes = stimulus.generate([], count, gain=gain, seed=seed)
+    return Trial(seed=seed, i_codes=i_codes, q_codes=q_codes)
+
+
+# ------------------------------------------------------------------------------
+# Command script of tb_acq_unit
+# ------------------------------------------------------------------------------
+
+# The testbench starts a loaded segment on a pair boundary, and a job pushed
+# at once starts before the next one, so its capture begins one pair later.
+CAPTURE_OFFSET = PAIR
+SEGMENT_SLACK = 3 * PAIR
+SEGMENT_LENGTH = CAPTURE_OFFSET + SNAPSHOT_INPUT + SEGMENT_SLACK
+
+
+class Script:
+    def __init__(self, folder, num_bands=2):
+        self.folder = Path(folder)
+        self.folder.mkdir(parents=True, exist_ok=True)
+        self.num_bands = num_bands
+        self.lines = []
+        self.segments = 0
+
+    def line(self, text):
+        self.lines.append(text)
+
+    def comment(self, text):
+        self.line(f"# {text}")
+
+    def limit(self, cycles):
+        self.line(f"limit {cycles}")
+
+    def reset(self, cycles=4):
+        self.line(f"reset {cycles}")
+
+    def idle(self, cycles):
+        self.line(f"idle {cycles}")
+
+    def load(self, band, trial):
+        """Plays the trial's samples from the next pair boundary on."""
+        name = f"segment{self.segments}.hex"
+        self.segments += 1
+        stimulus.write_samples(self.folder / name, trial.i_codes, trial.q_codes)
+        self.line(f"load {band} {len(trial.i_codes)} {name}")
+
+    def code(self, band, words):
+        """Contents of the band's code SRAM, 4,096 words of 64 chips."""
+        name = f"code{band}_{self.segments}.hex"
+        self.segments += 1
+        text = "\n".join(f"{int(word) & ((1 << 64) - 1):016x}" for word in words)
+        (self.folder / name).write_text(text + "\n")
+        self.line(f"code {band} {name}")
+
+    def fill_hold(self, band, hold):
+        self.line(f"fill_hold {band} {int(hold)}")
+
+    def write(self, offset, value, error=False, strobes=0xF):
+        self.line(f"write {offset:03x} {value & MASK32:08x} {strobes:x} {int(error)}")
+
+    def read(self, offset, value=0, mask=MASK32, error=False):
+        self.line(f"read {offset:03x} {value & MASK32:08x} {mask & MASK32:08x} {int(error)}")
+
+    def poll(self, offset, value, mask, cycles):
+        self.line(f"poll {offset:03x} {value:08x} {mask:08x} {cycles}")
+
+    def job(self, job, previous=None):
+        for offset, value in job.registers():
+            if previous is None or dict(previous.registers())[offset] != value:
+                self.write(offset, value)
+
+    def push(self, error=False):
+        self.write(ACQ_CMD, CMD_PUSH, error)
+
+    def abort(self):
+        self.write(ACQ_CMD, CMD_ABORT)
+
+    def pop(self, error=False):
+        self.write(ACQ_CMD, CMD_POP, error)
+
+    def wait_done(self, cycles):
+        self.line(f"wait_done {cycles}")
+
+    def events(self, done, full):
+        self.line(f"events {done} {full}")
+
+    def snap_t0(self, band, offset):
+        self.line(f"snap_t0 {band} {offset}")
+
+    def mark(self, name):
+        self.line(f"mark {name}")
+
+    def lap(self, name):
+        self.line(f"lap {name}")
+
+    def per_bin(self, one_bin, two_bins, limit):
+        self.line(f"per_bin {one_bin} {two_bins} {limit}")
+
+    def result(self, label, candidates):
+        """candidates: (band, t0 offset or -1, expected Result, status mask, exact, truth)."""
+        for number, entry in enumerate(candidates):
+            band, offset, expected, mask, exact, truth = entry
+            kind, seed, two_length, hyp_milli, bin_milli = truth or (TRUTH_NONE, 0, 1, 0, 0)
+            self.line(f"cand {number} {band} {offset} {expected.status & MASK32:08x} "
+                      f"{mask & MASK32:08x} {expected.main} {expected.second} "
+                      f"{expected.hyp_word:08x} {expected.second_hyp:08x} {int(exact)} "
+                      f"{kind} {seed} {two_length} {hyp_milli} {bin_milli}")
+        self.line(f"result {label} {len(candidates)}")
+
+    def summary(self, kind, allowed):
+        self.line(f"summary {kind} {allowed}")
+
+    def save(self):
+        (self.folder / "commands.txt").write_text("\n".join(self.lines) + "\n")
+
+
+def expect_capture(script, label, job, trial, chips, truth_kind=TRUTH_NONE, exact=True):
+    """Result check of a job that captures the trial's segment right after its load."""
+    first = CAPTURE_OFFSET
+    snap_i, snap_q = snapshot(trial.i_codes, trial.q_codes, first, job.shift)
+    expected = search(job, snap_i, snap_q, chips)
+    truth = None
+    if truth_kind != TRUTH_NONE:
+        true_hyp = trial.true_hypothesis(first, job.length)
+        true_bin = (trial.true_word() - signed32(job.doppler)) / signed32(job.step)
+        truth = (truth_kind, trial.seed, 2 * job.length, int(round(1000 * true_hyp)),
+                 int(round(1000 * true_bin)))
+    script.result(label, [(job.band, first, expected, MASK32, exact, truth)])
+    return expected
+
+
+# ------------------------------------------------------------------------------
+# Case files
+# ------------------------------------------------------------------------------
+
+def load_case(path):
+    spec = importlib.util.spec_from_file_location(Path(path).stem, path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Write the command script of a tb_acq_unit test.")
+    parser.add_argument("case", help="case file under dv/tests/cases")
+    parser.add_argument("folder", help="output folder")
+    parser.add_argument("--bands", type=int, default=2)
+    parser.add_argument("options", nargs="*", help="name=value options of the case")
+    args = parser.parse_intermixed_args(argv)
+
+    options = {}
+    for option in args.options:
+        name, _, value = option.partition("=")
+        options[name] = value
+    case = load_case(args.case)
+    script = Script(args.folder, args.bands)
+    case.build(script, options)
+    script.save()
+    print(f"{args.case}: {len(script.lines)} commands, {script.segments} segments")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

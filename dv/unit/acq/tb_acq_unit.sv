@@ -1,0 +1,750 @@
+// =============================================================================
+// tb_acq_unit.sv : front end and acquisition engine testbench
+// =============================================================================
+
+module tb_acq_unit #(
+    parameter int NUM_BANDS = 2
+);
+  import dwk_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int SEGMENT_MAX = 1 << 18;
+  localparam int BUS_LIMIT = 32;
+  localparam int CANDIDATES_MAX = 8;
+  localparam int PAIR_SAMPLES = 15;
+  localparam longint SEEN_T0 = -1;
+  localparam longint ZERO_T0 = -2;
+  localparam int POLL_CYCLES = 16;
+
+  // Register offsets from the acquisition block
+  localparam logic [APB_ADDR_W-1:0] BASE = 20'h0_2000;
+  localparam logic [11:0] SNAP_T0_LO = 12'h008;
+  localparam logic [11:0] SNAP_T0_HI = 12'h00C;
+  localparam logic [11:0] RES_STATUS = 12'h060;
+  localparam logic [11:0] RES_MAIN = 12'h064;
+  localparam logic [11:0] RES_SECOND = 12'h068;
+  localparam logic [11:0] RES_HYP = 12'h06C;
+  localparam logic [11:0] RES_SECOND_HYP = 12'h070;
+  localparam logic [11:0] RES_T0_LO = 12'h074;
+  localparam logic [11:0] RES_T0_HI = 12'h078;
+
+  typedef enum int {
+    TRUTH_NONE,
+    TRUTH_SIGNAL,
+    TRUTH_NOISE
+  } truth_e;
+
+  // ===========================================================================
+  // Clock, reset and watchdog
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  longint unsigned cycle_limit = 10_000_000;
+  int unsigned errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= cycle_limit) begin
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= 30) begin
+      $fatal(1, "stopped after %0d errors", errors);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic [NUM_BANDS-1:0]      fe_strobe = '0;
+  logic [NUM_BANDS-1:0][3:0] fe_i = '0;
+  logic [NUM_BANDS-1:0][3:0] fe_q = '0;
+  logic                      strobe_fault;
+  logic                      strobe_skew;
+  logic                      hist_ready;
+  logic                      acq_done;
+  logic                      acq_queue_full;
+
+  dwk_time_if #(.NUM_BANDS(NUM_BANDS)) time_bus ();
+  dwk_dec_if dec_bus ();
+  dwk_fill_if #(.NUM_BANDS(NUM_BANDS)) fill_bus ();
+  dwk_bus_if #(.PORTS(1)) fe_regs ();
+  dwk_bus_if #(.PORTS(1)) acq_regs ();
+
+  dwk_fe #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_fe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fe_strobe   (fe_strobe),
+      .fe_i        (fe_i),
+      .fe_q        (fe_q),
+      .time_out    (time_bus),
+      .dec         (dec_bus),
+      .regs        (fe_regs),
+      .strobe_fault(strobe_fault),
+      .strobe_skew (strobe_skew),
+      .hist_ready  (hist_ready)
+  );
+
+  dwk_acq #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_acq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_in       (time_bus),
+      .dec           (dec_bus),
+      .fill          (fill_bus),
+      .regs          (acq_regs),
+      .acq_done      (acq_done),
+      .acq_queue_full(acq_queue_full)
+  );
+
+  // Histogram registers stay idle
+  assign fe_regs.req   = '0;
+  assign fe_regs.write = 1'b0;
+  assign fe_regs.addr  = '0;
+  assign fe_regs.wdata = '0;
+  assign fe_regs.strb  = '0;
+
+  // ===========================================================================
+  // Code memory
+  // ===========================================================================
+  // Each band's code SRAM is a plain array here. A request is granted in the
+  // cycle it is raised unless the band is held off, and its word arrives
+  // FILL_LATENCY cycles later.
+
+  localparam int FILL_LATENCY = 2;
+
+  logic [CODE_WORD_W-1:0] code_memory[NUM_BANDS][1 << CODE_ADDR_W];
+  logic [NUM_BANDS-1:0] fill_hold = '0;
+  logic [NUM_BANDS-1:0] fill_pipe_valid[FILL_LATENCY];
+  logic [NUM_BANDS-1:0][CODE_WORD_W-1:0] fill_pipe_data[FILL_LATENCY];
+
+  assign fill_bus.grant = fill_bus.req & ~fill_hold;
+  assign fill_bus.valid = fill_pipe_valid[FILL_LATENCY-1];
+  assign fill_bus.data  = fill_pipe_data[FILL_LATENCY-1];
+
+  always @(posedge clk) begin
+    for (int stage = FILL_LATENCY - 1; stage > 0; stage--) begin
+      fill_pipe_valid[stage] <= fill_pipe_valid[stage-1];
+      fill_pipe_data[stage]  <= fill_pipe_data[stage-1];
+    end
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      fill_pipe_valid[0][band] <= rst_n && fill_bus.grant[band];
+      fill_pipe_data[0][band]  <= code_memory[band][fill_bus.addr];
+    end
+  end
+
+  initial begin
+    for (int stage = 0; stage < FILL_LATENCY; stage++) begin
+      fill_pipe_valid[stage] = '0;
+      fill_pipe_data[stage]  = '0;
+    end
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      for (int word = 0; word < (1 << CODE_ADDR_W); word++) begin
+        code_memory[band][word] = '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sample source
+  // ===========================================================================
+  // A strobe every third cycle. Each band plays its loaded segment from a tick
+  // whose sample count is a multiple of 15 (a decimator pair boundary), so the
+  // model can place the capture relative to the segment's first sample.
+
+  logic [7:0] segment[NUM_BANDS][SEGMENT_MAX];
+  int unsigned segment_length[NUM_BANDS];
+  logic segment_pending[NUM_BANDS];
+  logic segment_active[NUM_BANDS];
+  longint unsigned segment_base[NUM_BANDS];
+
+  longint unsigned next_t = 0;
+  int unsigned strobe_phase = 0;
+
+  initial begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      segment_length[band]  = 0;
+      segment_pending[band] = 1'b0;
+      segment_active[band]  = 1'b0;
+      segment_base[band]    = 0;
+    end
+  end
+
+  // Ticks are counted as the front end counts them
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_t <= 0;
+    end else if (fe_strobe[0]) begin
+      next_t <= next_t + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    strobe_phase = (strobe_phase + 1) % 3;
+    if (strobe_phase == 0) begin
+      fe_strobe = '1;
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (segment_pending[band] && rst_n && next_t % PAIR_SAMPLES == 0) begin
+          segment_pending[band] = 1'b0;
+          segment_active[band]  = 1'b1;
+          segment_base[band]    = next_t;
+        end
+        if (segment_active[band] && rst_n && next_t >= segment_base[band] &&
+            next_t - segment_base[band] < segment_length[band]) begin
+          {fe_i[band], fe_q[band]} = segment[band][next_t-segment_base[band]];
+        end else begin
+          fe_i[band] = '0;
+          fe_q[band] = '0;
+        end
+      end
+    end else begin
+      fe_strobe = '0;
+    end
+  end
+
+  // ===========================================================================
+  // Event counters
+  // ===========================================================================
+
+  int unsigned done_count = 0;
+  int unsigned done_seen = 0;
+  int unsigned full_count = 0;
+  longint unsigned done_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && acq_done) begin
+      done_count <= done_count + 1;
+      done_cycle <= cycle;
+    end
+    if (rst_n && acq_queue_full) begin
+      full_count <= full_count + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Register bus driver
+  // ===========================================================================
+
+  initial begin
+    acq_regs.req   = '0;
+    acq_regs.write = 1'b0;
+    acq_regs.addr  = '0;
+    acq_regs.wdata = '0;
+    acq_regs.strb  = '0;
+  end
+
+  // Called right after an edge. The request is held until the edge at which
+  // ack is seen, and the response is sampled at that edge.
+  task automatic bus(input logic write, input logic [11:0] offset, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    int unsigned waited = 0;
+    acq_regs.req[0] <= 1'b1;
+    acq_regs.write  <= write;
+    acq_regs.addr   <= BASE | APB_ADDR_W'(offset);
+    acq_regs.wdata  <= wdata;
+    acq_regs.strb   <= strb;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > BUS_LIMIT) begin
+        $fatal(1, "no ack for %s of offset %03h after %0d cycles", write ? "write" : "read",
+               offset, BUS_LIMIT);
+      end
+    end while (!acq_regs.ack[0]);
+    rdata = acq_regs.rdata[0];
+    err   = acq_regs.err[0];
+    acq_regs.req[0] <= 1'b0;
+    acq_regs.write  <= 1'b0;
+    acq_regs.wdata  <= '0;
+    acq_regs.strb   <= '0;
+  endtask
+
+  task automatic read_register(input logic [11:0] offset, output logic [31:0] value);
+    logic err;
+    bus(1'b0, offset, '0, 4'h0, value, err);
+    if (err) begin
+      fail($sformatf("read of %03h got an error", offset));
+    end
+  endtask
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  typedef struct {
+    int          band;
+    longint      t0_offset;
+    logic [31:0] status;
+    logic [31:0] status_mask;
+    logic [31:0] main_power;
+    logic [31:0] second_power;
+    logic [31:0] hyp;
+    logic [31:0] second_hyp;
+    int          exact;
+    truth_e      truth;
+    longint      seed;
+    longint      two_length;
+    longint      true_hyp_milli;
+    longint      true_bin_milli;
+  } candidate_t;
+
+  candidate_t candidates[CANDIDATES_MAX];
+
+  int unsigned trials = 0;
+  int unsigned hits = 0;
+  int unsigned misses = 0;
+  int unsigned false_detections = 0;
+  int unsigned noise_trials = 0;
+  int unsigned noise_detections = 0;
+
+  longint unsigned t0_seen = 0;
+  longint laps[string];
+  longint marks[string];
+
+  function automatic longint circular(longint difference, longint period);
+    longint value = difference % period;
+    if (value < 0) begin
+      value += period;
+    end
+    return (value < period - value) ? value : period - value;
+  endfunction
+
+  function automatic string ratio_text(logic [31:0] main_power, logic [31:0] second_power);
+    if (second_power == 0) begin
+      return "inf";
+    end
+    return $sformatf("%0.3f", real'(main_power) / real'(second_power));
+  endfunction
+
+  task automatic judge(string label, candidate_t expected, logic [31:0] status,
+                       logic [31:0] main_power, logic [31:0] second_power, logic [31:0] hyp);
+    logic   detected = status[1];
+    longint hyp_error;
+    longint bin_error;
+    logic   hit;
+    string  line;
+
+    hyp_error =
+        circular(longint'(hyp[14:0]) * 1000 - expected.true_hyp_milli, expected.two_length * 1000);
+    bin_error = longint'(hyp[23:16]) * 1000 - expected.true_bin_milli;
+    if (bin_error < 0) begin
+      bin_error = -bin_error;
+    end
+    hit = detected && hyp_error <= 1000 && bin_error <= 1000;
+    line = $sformatf(
+        "%s seed %0d: true hyp %0.3f bin %0.3f, reported hyp %0d bin %0d detected %0b, ratio %s",
+        label,
+        expected.seed,
+        real'(expected.true_hyp_milli) / 1000.0,
+        real'(expected.true_bin_milli) / 1000.0,
+        hyp[14:0],
+        hyp[23:16],
+        detected,
+        ratio_text(
+            main_power, second_power
+        )
+    );
+
+    if (expected.truth == TRUTH_SIGNAL) begin
+      trials++;
+      if (hit) begin
+        hits++;
+        $display("trial %s", line);
+      end else begin
+        misses++;
+        if (detected) begin
+          false_detections++;
+        end
+        $display("MISS %s", line);
+      end
+    end else if (expected.truth == TRUTH_NOISE) begin
+      noise_trials++;
+      if (detected) begin
+        noise_detections++;
+        $display("NOISE DETECTION %s", line);
+      end else begin
+        $display("noise %s", line);
+      end
+    end
+  endtask
+
+  // Offsets from the segment start, SEEN_T0 for the T0 of the last result read and
+  // ZERO_T0 for zero
+  function automatic longint unsigned expected_t0(int band, longint offset);
+    if (offset == ZERO_T0) begin
+      return 0;
+    end
+    if (offset == SEEN_T0) begin
+      return t0_seen;
+    end
+    return segment_base[band] + longint'(offset);
+  endfunction
+
+  task automatic check_result(string label, int count);
+    logic [31:0] status, main_power, second_power, hyp, second_hyp, t0_low, t0_high;
+    longint unsigned t0;
+    int chosen = -1;
+
+    read_register(RES_STATUS, status);
+    read_register(RES_MAIN, main_power);
+    read_register(RES_SECOND, second_power);
+    read_register(RES_HYP, hyp);
+    read_register(RES_SECOND_HYP, second_hyp);
+    read_register(RES_T0_LO, t0_low);
+    read_register(RES_T0_HI, t0_high);
+    t0 = {t0_high, t0_low};
+    t0_seen = t0;
+    $display("result %s: status %08h main %0d second %0d hyp %0d bin %0d second hyp %0d T0 %0d",
+             label, status, main_power, second_power, hyp[14:0], hyp[23:16], second_hyp[14:0], t0);
+
+    for (int index = 0; index < count; index++) begin
+      if (t0 == expected_t0(candidates[index].band, candidates[index].t0_offset)) begin
+        chosen = index;
+        break;
+      end
+    end
+    if (chosen < 0) begin
+      fail($sformatf(
+           "%s: T0 %0d is none of the expected starts after sample %0d",
+           label,
+           t0,
+           segment_base[candidates[0].band]
+           ));
+      return;
+    end
+
+    if ((status & candidates[chosen].status_mask) !==
+        (candidates[chosen].status & candidates[chosen].status_mask)) begin
+      fail($sformatf(
+           "%s: status %08h, expected %08h under mask %08h",
+           label,
+           status,
+           candidates[chosen].status,
+           candidates[chosen].status_mask
+           ));
+    end
+    if (candidates[chosen].exact != 0) begin
+      if (main_power !== candidates[chosen].main_power) begin
+        fail($sformatf(
+             "%s: main power %0d, expected %0d", label, main_power, candidates[chosen].main_power));
+      end
+      if (second_power !== candidates[chosen].second_power) begin
+        fail($sformatf(
+             "%s: second power %0d, expected %0d",
+             label,
+             second_power,
+             candidates[chosen].second_power
+             ));
+      end
+      if (hyp !== candidates[chosen].hyp) begin
+        fail($sformatf(
+             "%s: hypothesis and bin %08h, expected %08h", label, hyp, candidates[chosen].hyp));
+      end
+      if (second_hyp !== candidates[chosen].second_hyp) begin
+        fail($sformatf(
+             "%s: second hypothesis %0d, expected %0d",
+             label,
+             second_hyp,
+             candidates[chosen].second_hyp
+             ));
+      end
+    end
+    if (candidates[chosen].truth != TRUTH_NONE) begin
+      judge(label, candidates[chosen], status, main_power, second_power, hyp);
+    end
+  endtask
+
+  // ===========================================================================
+  // Command script
+  // ===========================================================================
+
+  string test_dir = ".";
+  logic  trace = 1'b0;
+
+  task automatic run_script(string path);
+    int handle;
+    string line;
+    string command;
+    string name;
+    string file;
+    int number = 0;
+    logic [31:0] value, mask, rdata, data;
+    logic [3:0] strb;
+    logic err, expect_err;
+    longint count, limit, band, length, start;
+    int candidate_count;
+
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+
+    while ($fgets(
+        line, handle
+    )) begin
+      number++;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      void'($sscanf(line, "%s", command));
+      if (trace) begin
+        $display("cycle %0d t %0d: %s", cycle, next_t, line.substr(0, line.len() - 2));
+      end
+
+      case (command)
+        "limit": begin
+          void'($sscanf(line, "%s %d", command, cycle_limit));
+        end
+
+        "reset": begin
+          void'($sscanf(line, "%s %d", command, count));
+          rst_n <= 1'b0;
+          repeat (count) @(posedge clk);
+          for (int index = 0; index < NUM_BANDS; index++) begin
+            segment_active[index] = 1'b0;
+          end
+          rst_n <= 1'b1;
+        end
+
+        "idle": begin
+          void'($sscanf(line, "%s %d", command, count));
+          repeat (count) @(posedge clk);
+        end
+
+        "load": begin
+          void'($sscanf(line, "%s %d %d %s", command, band, length, file));
+          if (length > SEGMENT_MAX) begin
+            $fatal(1, "segment of %0d samples is longer than %0d", length, SEGMENT_MAX);
+          end
+          segment_active[band]  = 1'b0;
+          segment_pending[band] = 1'b0;
+          $readmemh({test_dir, "/", file}, segment[band], 0, int'(length) - 1);
+          segment_length[band]  = int'(length);
+          segment_pending[band] = 1'b1;
+          while (segment_pending[band]) @(posedge clk);
+        end
+
+        "code": begin
+          void'($sscanf(line, "%s %d %s", command, band, file));
+          $readmemh({test_dir, "/", file}, code_memory[band]);
+        end
+
+        "fill_hold": begin
+          void'($sscanf(line, "%s %d %d", command, band, count));
+          fill_hold[band] <= count != 0;
+        end
+
+        "write": begin
+          void'($sscanf(line, "%s %h %h %h %d", command, start, data, strb, expect_err));
+          bus(1'b1, 12'(start), data, strb, rdata, err);
+          if (err !== expect_err) begin
+            fail($sformatf(
+                 "line %0d: write of %08h to %03h, error %0b, expected %0b",
+                 number,
+                 data,
+                 start,
+                 err,
+                 expect_err
+                 ));
+          end
+        end
+
+        "read": begin
+          void'($sscanf(line, "%s %h %h %h %d", command, start, value, mask, expect_err));
+          bus(1'b0, 12'(start), '0, 4'h0, rdata, err);
+          if (err !== expect_err) begin
+            fail($sformatf(
+                 "line %0d: read of %03h, error %0b, expected %0b", number, start, err, expect_err
+                 ));
+          end else if ((rdata & mask) !== (value & mask)) begin
+            fail($sformatf(
+                 "line %0d: read of %03h gave %08h, expected %08h under mask %08h",
+                 number,
+                 start,
+                 rdata,
+                 value,
+                 mask
+                 ));
+          end
+        end
+
+        "poll": begin
+          void'($sscanf(line, "%s %h %h %h %d", command, start, value, mask, limit));
+          count = 0;
+          forever begin
+            bus(1'b0, 12'(start), '0, 4'h0, rdata, err);
+            if ((rdata & mask) == (value & mask)) begin
+              break;
+            end
+            if (count > limit) begin
+              fail($sformatf(
+                   "line %0d: %03h reads %08h, still not %08h under %08h after %0d cycles",
+                   number,
+                   start,
+                   rdata,
+                   value,
+                   mask,
+                   count
+                   ));
+              break;
+            end
+            repeat (POLL_CYCLES) @(posedge clk);
+            count += POLL_CYCLES;
+          end
+        end
+
+        "wait_done": begin
+          void'($sscanf(line, "%s %d", command, limit));
+          count = 0;
+          while (done_count <= done_seen && count <= limit) begin
+            @(posedge clk);
+            count++;
+          end
+          if (done_count <= done_seen) begin
+            fail($sformatf("line %0d: no ACQ_DONE within %0d cycles", number, limit));
+          end else begin
+            done_seen++;
+          end
+        end
+
+        "events": begin
+          void'($sscanf(line, "%s %d %d", command, count, limit));
+          if (done_count != count) begin
+            fail($sformatf("line %0d: %0d ACQ_DONE events, expected %0d", number, done_count, count
+                 ));
+          end
+          if (full_count != limit) begin
+            fail($sformatf(
+                 "line %0d: %0d ACQ_QUEUE_FULL events, expected %0d", number, full_count, limit));
+          end
+          done_seen = done_count;
+        end
+
+        "snap_t0": begin
+          void'($sscanf(line, "%s %d %d", command, band, start));
+          read_register(SNAP_T0_LO, value);
+          read_register(SNAP_T0_HI, data);
+          if ({data, value} !== expected_t0(int'(band), start)) begin
+            fail($sformatf(
+                 "line %0d: snapshot T0 %0d, expected %0d",
+                 number,
+                 {
+                   data, value
+                 },
+                 expected_t0(
+                     int'(band), start
+                 )
+                 ));
+          end
+        end
+
+        "mark": begin
+          void'($sscanf(line, "%s %s", command, name));
+          marks[name] = longint'(cycle);
+        end
+
+        "lap": begin
+          void'($sscanf(line, "%s %s", command, name));
+          laps[name] = longint'(done_cycle) - marks[name];
+          $display("%s: %0d cycles", name, laps[name]);
+        end
+
+        "per_bin": begin
+          void'($sscanf(line, "%s %s %s %d", command, name, file, limit));
+          $display("cycles per Doppler bin: %0d (%s minus %s), limit %0d", laps[file] - laps[name],
+                   file, name, limit);
+          if (laps[file] - laps[name] > limit) begin
+            fail($sformatf("%0d cycles per bin, above %0d", laps[file] - laps[name], limit));
+          end
+        end
+
+        "cand": begin
+          candidate_t entry;
+          int truth_value;
+          void'($sscanf(
+              line,
+              "%s %d %d %d %h %h %d %d %h %h %d %d %d %d %d %d",
+              command,
+              candidate_count,
+              entry.band,
+              entry.t0_offset,
+              entry.status,
+              entry.status_mask,
+              entry.main_power,
+              entry.second_power,
+              entry.hyp,
+              entry.second_hyp,
+              entry.exact,
+              truth_value,
+              entry.seed,
+              entry.two_length,
+              entry.true_hyp_milli,
+              entry.true_bin_milli
+          ));
+          entry.truth = truth_e'(truth_value);
+          candidates[candidate_count] = entry;
+        end
+
+        "result": begin
+          void'($sscanf(line, "%s %s %d", command, name, candidate_count));
+          check_result(name, candidate_count);
+        end
+
+        "summary": begin
+          void'($sscanf(line, "%s %d %d", command, count, limit));
+          if (count == TRUTH_SIGNAL) begin
+            $display("detections %0d of %0d, misses %0d (%0d detected elsewhere), allowed %0d",
+                     hits, trials, misses, false_detections, limit);
+            if (misses > limit) begin
+              fail($sformatf("%0d misses, at most %0d allowed", misses, limit));
+            end
+          end else begin
+            $display("noise-only detections %0d of %0d, allowed %0d", noise_detections,
+                     noise_trials, limit);
+            if (noise_detections > limit) begin
+              fail($sformatf(
+                   "%0d noise-only detections, at most %0d allowed", noise_detections, limit));
+            end
+          end
+        end
+
+        default: begin
+          $fatal(1, "%s line %0d: unknown command %s", path, number, command);
+        end
+      endcase
+    end
+    $fclose(handle);
+  endtask
+
+  initial begin
+    void'($value$plusargs("test_dir=%s", test_dir));
+    trace = $test$plusargs("trace");
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    run_script({test_dir, "/commands.txt"});
+    repeat (10) @(posedge clk);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
