@@ -42,6 +42,17 @@ The features and the tests that cover them are listed below.
        ``gen_14``)
    * - Secondary codes, window, replicas and weights
      - ``code``, ``top_replicas``, ``top_secondary_k20``
+   * - Memory codes, word prefetch and the first-word copy at the wrap,
+       24 generators started on one sample with L mod 64 = 1, 2 and 3 at
+       10.23 Mcps (DR-1)
+     - ``code_memory``, ``code_wrap``
+   * - Code SRAM: clear, window, registers, single and double flips on every
+       bit, scrub write-back, window write against a scrub write-back, scrub
+       read against a generator read of the same word, acquisition port,
+       count saturation, underrun flags, reset in traffic
+     - ``code_sram``, ``code_sram_seed2``, ``code_sram_random_init``,
+       ``code_sram_underrun``, ``code_memory_scrub``,
+       ``code_memory_random_init``
    * - Front end: tick, strobe fault and skew, 64-bit count
      - ``fe``, ``top_errors_reset``, ``make formal`` (``fe_count``)
    * - NCOs, pending sets, aiding, clamp, one-shot slew
@@ -80,13 +91,6 @@ now so that the units are written against them.
 
    * - Test
      - Case
-   * - Memory-code wrap
-     - 24 generators started on one sample with memory codes of L mod 64 = 1,
-       2 and 3 at 10.23 Mcps: dumps bit-exact and no CODE_UNDERRUN (DR-1).
-   * - Upset tolerance
-     - Single-bit flips in the code SRAM are corrected, counted and scrubbed,
-       double flips are flagged with their address, a scrub meets a channel's
-       read of the same word, and an APB write meets a scrub write-back.
    * - Acquisition throughput
      - Cycles per Doppler bin for all 8,184 half-chip hypotheses of a
        4,092-chip code, at most 540,000 (DR-11).

@@ -86,7 +86,6 @@ module dwk_code_ctrl
   assign scrub_write = immediate && !window && code_regs.write && offset == CODE_SCRUB;
   assign clear_write = immediate && !window && code_regs.write && offset == CODE_CLEAR
                     && code_regs.strb[0];
-  assign scrub_restart = scrub_write;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -116,6 +115,16 @@ module dwk_code_ctrl
   assign clear_underrun = clear_write && code_regs.wdata[CLEAR_UNDERRUN];
 
   // Scrub interval, byte strobes honoured
+  // The restart follows the write by a cycle, so the scrubber reloads its
+  // wait from the new interval.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_restart <= 1'b0;
+    end else begin
+      scrub_restart <= scrub_write;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scrub_interval <= '0;

@@ -197,7 +197,7 @@ module dwk_code_sram
   logic [INTERVAL_W-1:0] scrub_reload;
 
   assign scrub_reload = (scrub_interval == '0) ? '0 : scrub_interval - 1'b1;
-  assign scrub_req    = scrub_interval != '0 && scrub_wait == '0;
+  assign scrub_req    = scrub_interval != '0 && scrub_wait == '0 && !scrub_restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
