@@ -25,18 +25,32 @@ module dwk_acq_corr
     output acq_sums_t                 sums
 );
 
-  logic             negate;
-  logic             split_now;
-  logic [SUM_W-1:0] next_i;
-  logic [SUM_W-1:0] next_q;
+  logic     negate;
+  logic     split_now;
+  acq_sum_t next_i;
+  acq_sum_t next_q;
+
+  // One update of a split sum. The low half takes the value with its carry,
+  // and the high half only the step left by the last update, so neither
+  // carry chain is longer than twelve bits.
+  function automatic acq_sum_t add(input acq_sum_t sum, input logic signed [VALUE_W-1:0] value,
+                                   input logic minus);
+    logic [LOW_W-1:0] addend;
+    logic [  LOW_W:0] low_sum;
+    addend   = LOW_W'(value) ^ {LOW_W{minus}};
+    low_sum  = {1'b0, sum.low} + {1'b0, addend} + (LOW_W + 1)'(minus);
+    add.low  = low_sum[LOW_W-1:0];
+    add.high = sum.high + HIGH_W'(signed'(sum.step));
+    add.step = {1'b0, low_sum[LOW_W]} - {1'b0, value[VALUE_W-1] ^ minus};
+  endfunction
 
   // Sine and cosine sums take turns at one adder: the sum in the sine slot
   // is updated into the cosine slot while the other moves across, so after
   // an even and an odd sample both are back in place.
   assign negate    = line_chip ^ (boc & (parity ^ ODD));
   assign split_now = accumulate && !odd && mark_enable && line_mark && !sums.split;
-  assign next_i    = sums.sin_i + (SUM_W'(value_i) ^ {SUM_W{negate}}) + SUM_W'(negate);
-  assign next_q    = sums.sin_q + (SUM_W'(value_q) ^ {SUM_W{negate}}) + SUM_W'(negate);
+  assign next_i    = add(sums.sin_i, value_i, negate);
+  assign next_q    = add(sums.sin_q, value_q, negate);
 
   // Data only, cleared by the drain that precedes every pass
   always_ff @(posedge clk) begin

@@ -24,13 +24,18 @@ module dwk_acq_peak
 
   localparam int PRODUCT_W = POWER_W + THRESHOLD_W;
   localparam int BIT_W = $clog2(THRESHOLD_W);
+  localparam int HALF_W = POWER_W / 2;
+  localparam int COMPARE_W = PRODUCT_W / 2;
+  localparam int LOWER_W = THRESHOLD_W;
 
   typedef enum logic [2:0] {
     PEAK_COLLECT,
     PEAK_DISTANCE,
     PEAK_FAR,
     PEAK_SELECT,
-    PEAK_PRODUCT,
+    PEAK_ADD_LOW,
+    PEAK_ADD_HIGH,
+    PEAK_COMPARE_HALVES,
     PEAK_COMPARE
   } peak_state_e;
 
@@ -83,6 +88,23 @@ module dwk_acq_peak
   logic        [    BIN_W-1:0]            list_bin;
   logic        [    BIT_W-1:0]            bit_index;
   logic        [PRODUCT_W-1:0]            product;
+  logic        [PRODUCT_W-1:0]            product_shifted;
+  logic        [   HALF_W-1:0]            low_sum;
+  logic                                   low_carry;
+  logic        [PRODUCT_W-1:0]            scaled_main;
+  logic                                   high_greater;
+  logic                                   high_equal;
+  logic                                   low_not_less;
+
+  // Upper half of the product plus the second peak, then shifted right
+  assign product_shifted = {
+    {1'b0, product[PRODUCT_W-1-:HALF_W]} +
+        {1'b0, threshold[bit_index] ? second_power[POWER_W-1:HALF_W] : HALF_W'(0)} +
+        (HALF_W + 1)'(low_carry),
+    low_sum,
+    product[LOWER_W-1:1]
+  };
+  assign scaled_main = PRODUCT_W'({main_power, 8'h00});
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -95,6 +117,11 @@ module dwk_acq_peak
       list_bin     <= '0;
       bit_index    <= '0;
       product      <= '0;
+      low_sum      <= '0;
+      low_carry    <= 1'b0;
+      high_greater <= 1'b0;
+      high_equal   <= 1'b0;
+      low_not_less <= 1'b0;
       done         <= 1'b0;
       detected     <= 1'b0;
       main_power   <= '0;
@@ -132,8 +159,8 @@ module dwk_acq_peak
         end
 
         PEAK_SELECT: begin
-          state <= job_last ? PEAK_PRODUCT : PEAK_COLLECT;
-          bit_index <= BIT_W'(THRESHOLD_W - 1);
+          state <= job_last ? PEAK_ADD_LOW : PEAK_COLLECT;
+          bit_index <= '0;
           product <= '0;
           if (better) begin
             main_valid   <= 1'b1;
@@ -151,18 +178,32 @@ module dwk_acq_peak
           end
         end
 
-        // THRESHOLD times the second peak, one bit a cycle
-        PEAK_PRODUCT: begin
-          product   <= (product << 1) + (threshold[bit_index] ? PRODUCT_W'(second_power) : '0);
-          bit_index <= bit_index - 1'b1;
-          if (bit_index == '0) begin
-            state <= PEAK_COMPARE;
-          end
+        // THRESHOLD times the second peak, least significant bit first. The
+        // upper part takes the second peak in two 16-bit halves and then
+        // shifts right with the lower part.
+        PEAK_ADD_LOW: begin
+          state <= PEAK_ADD_HIGH;
+          {low_carry, low_sum} <= {1'b0, product[LOWER_W+:HALF_W]} +
+              {1'b0, threshold[bit_index] ? second_power[HALF_W-1:0] : HALF_W'(0)};
+        end
+
+        PEAK_ADD_HIGH: begin
+          state     <= (bit_index == BIT_W'(THRESHOLD_W - 1)) ? PEAK_COMPARE_HALVES : PEAK_ADD_LOW;
+          bit_index <= bit_index + 1'b1;
+          product   <= product_shifted;
+        end
+
+        // 256 times the main peak against the product, in two halves
+        PEAK_COMPARE_HALVES: begin
+          state        <= PEAK_COMPARE;
+          high_greater <= scaled_main[PRODUCT_W-1-:COMPARE_W] > product[PRODUCT_W-1-:COMPARE_W];
+          high_equal   <= scaled_main[PRODUCT_W-1-:COMPARE_W] == product[PRODUCT_W-1-:COMPARE_W];
+          low_not_less <= scaled_main[COMPARE_W-1:0] >= product[COMPARE_W-1:0];
         end
 
         PEAK_COMPARE: begin
           state    <= PEAK_COLLECT;
-          detected <= PRODUCT_W'({main_power, 8'h00}) >= product;
+          detected <= high_greater || (high_equal && low_not_less);
           done     <= 1'b1;
         end
 

@@ -16,6 +16,9 @@ package dwk_acq_pkg;
   localparam int WIPE_W = 9;
   localparam int VALUE_W = 10;  // pair sum or difference, |v| <= 270
   localparam int SUM_W = 23;  // |sum| < 2^22 over 16,368 samples
+  localparam int LOW_W = 12;
+  localparam int HIGH_W = SUM_W - LOW_W;
+  localparam int STEP_W = 2;
   localparam int MAG_W = SUM_W - 1;
   localparam int SQUARE_W = 2 * MAG_W;
   localparam int POWER_FULL_W = SQUARE_W + 2;
@@ -77,17 +80,26 @@ package dwk_acq_pkg;
     logic [TIME_W-1:0]  t0;
   } acq_result_t;
 
+  // Correlator sum kept in two halves, with the carry into the high half
+  // (-1, 0 or +1) applied at the next update. The sum is
+  // (high + step) * 2^12 + low.
+  typedef struct packed {
+    logic [STEP_W-1:0] step;
+    logic [HIGH_W-1:0] high;
+    logic [LOW_W-1:0]  low;
+  } acq_sum_t;
+
   // Sums of one correlator as they leave the array
   typedef struct packed {
-    logic             split;
-    logic [SUM_W-1:0] first_cos_q;
-    logic [SUM_W-1:0] first_cos_i;
-    logic [SUM_W-1:0] first_sin_q;
-    logic [SUM_W-1:0] first_sin_i;
-    logic [SUM_W-1:0] cos_q;
-    logic [SUM_W-1:0] sin_q;
-    logic [SUM_W-1:0] cos_i;
-    logic [SUM_W-1:0] sin_i;
+    logic     split;
+    acq_sum_t first_cos_q;
+    acq_sum_t first_cos_i;
+    acq_sum_t first_sin_q;
+    acq_sum_t first_sin_i;
+    acq_sum_t cos_q;
+    acq_sum_t sin_q;
+    acq_sum_t cos_i;
+    acq_sum_t sin_i;
   } acq_sums_t;
 
   // Hypothesis tag of a drained correlator

@@ -18,9 +18,11 @@ module dwk_acq_power
   localparam int PARTS = 4;
   localparam int TERMS = 2 * PARTS;
   localparam int HALF_W = MAG_W / 2;
-  localparam int STAGES = 7;
+  localparam int STAGES = 11;
   localparam int WIDE_W = SUM_W + 1;
   localparam int PAIR_W = SQUARE_W + 1;
+  localparam int SPLIT = SQUARE_W / 2;
+  localparam int COMPARE_SPLIT = POWER_FULL_W / 2;
 
   acq_tag_t stage_tag[1:STAGES];
 
@@ -41,20 +43,27 @@ module dwk_acq_power
   // Sum and difference of the partial sums
   // ===========================================================================
 
-  // Terms 0 to 3 are the whole sums S1 + S2 and terms 4 to 7 the differences
-  // S1 - S2 = 2 * S1 - S, with S1 the whole sum when the wrap never came.
+  // The split sums are first made whole. Terms 0 to 3 are then the whole
+  // sums S1 + S2 and terms 4 to 7 the differences S1 - S2 = 2 * S1 - S, with
+  // S1 the whole sum when the wrap never came.
   logic signed [ SUM_W-1:0] total[PARTS];
   logic signed [ SUM_W-1:0] first[PARTS];
   logic signed [WIDE_W-1:0] term [TERMS];
 
-  assign total[0] = sums.sin_i;
-  assign total[1] = sums.sin_q;
-  assign total[2] = sums.cos_i;
-  assign total[3] = sums.cos_q;
-  assign first[0] = sums.split ? sums.first_sin_i : sums.sin_i;
-  assign first[1] = sums.split ? sums.first_sin_q : sums.sin_q;
-  assign first[2] = sums.split ? sums.first_cos_i : sums.cos_i;
-  assign first[3] = sums.split ? sums.first_cos_q : sums.cos_q;
+  function automatic logic [SUM_W-1:0] whole(input acq_sum_t sum);
+    whole = {sum.high + HIGH_W'(signed'(sum.step)), sum.low};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    total[0] <= whole(sums.sin_i);
+    total[1] <= whole(sums.sin_q);
+    total[2] <= whole(sums.cos_i);
+    total[3] <= whole(sums.cos_q);
+    first[0] <= whole(sums.split ? sums.first_sin_i : sums.sin_i);
+    first[1] <= whole(sums.split ? sums.first_sin_q : sums.sin_q);
+    first[2] <= whole(sums.split ? sums.first_cos_i : sums.cos_i);
+    first[3] <= whole(sums.split ? sums.first_cos_q : sums.cos_q);
+  end
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < PARTS; part++) begin
@@ -90,25 +99,67 @@ module dwk_acq_power
   // ===========================================================================
   // Powers of the sum and of the difference
   // ===========================================================================
-  logic [PAIR_W-1:0] pair_sum[4];
-  logic [POWER_FULL_W-1:0] power_plus;
-  logic [POWER_FULL_W-1:0] power_minus;
+
+  // Every wide add and compare is split into a low and a high half in
+  // consecutive stages, with the carry or the partial result registered
+  // between them, to keep each carry chain near 22 bits.
+  logic [           SPLIT:0] pair_low     [4];
+  logic [SQUARE_W-SPLIT-1:0] pair_high    [4] [2];
+  logic [        PAIR_W-1:0] pair_sum     [4];
+  logic [           SPLIT:0] power_low    [2];
+  logic [  PAIR_W-SPLIT-1:0] power_high   [2] [2];
+  logic [  POWER_FULL_W-1:0] power_plus;
+  logic [  POWER_FULL_W-1:0] power_minus;
+  logic [       POWER_W-1:0] held_plus;
+  logic [       POWER_W-1:0] held_minus;
+  logic                      high_greater;
+  logic                      high_equal;
+  logic                      low_not_less;
 
   always_ff @(posedge clk) begin
-    pair_sum[0] <= PAIR_W'(square[0]) + PAIR_W'(square[1]);
-    pair_sum[1] <= PAIR_W'(square[2]) + PAIR_W'(square[3]);
-    pair_sum[2] <= PAIR_W'(square[4]) + PAIR_W'(square[5]);
-    pair_sum[3] <= PAIR_W'(square[6]) + PAIR_W'(square[7]);
-    power_plus  <= POWER_FULL_W'(pair_sum[0]) + POWER_FULL_W'(pair_sum[1]);
-    power_minus <= POWER_FULL_W'(pair_sum[2]) + POWER_FULL_W'(pair_sum[3]);
+    for (int pair = 0; pair < 4; pair++) begin
+      pair_low[pair] <= {1'b0, square[2*pair][SPLIT-1:0]} + {1'b0, square[2*pair+1][SPLIT-1:0]};
+      pair_high[pair][0] <= square[2*pair][SQUARE_W-1:SPLIT];
+      pair_high[pair][1] <= square[2*pair+1][SQUARE_W-1:SPLIT];
+      pair_sum[pair] <= {
+        (PAIR_W - SPLIT)'(pair_high[pair][0]) + (PAIR_W - SPLIT)'(pair_high[pair][1]) +
+            (PAIR_W - SPLIT)'(pair_low[pair][SPLIT]),
+        pair_low[pair][SPLIT-1:0]
+      };
+    end
+
+    for (int side = 0; side < 2; side++) begin
+      power_low[side] <= {1'b0, pair_sum[2*side][SPLIT-1:0]} +
+          {1'b0, pair_sum[2*side+1][SPLIT-1:0]};
+      power_high[side][0] <= pair_sum[2*side][PAIR_W-1:SPLIT];
+      power_high[side][1] <= pair_sum[2*side+1][PAIR_W-1:SPLIT];
+    end
+    power_plus <= {
+      (POWER_FULL_W - SPLIT)'(power_high[0][0]) + (POWER_FULL_W - SPLIT)'(power_high[0][1]) +
+          (POWER_FULL_W - SPLIT)'(power_low[0][SPLIT]),
+      power_low[0][SPLIT-1:0]
+    };
+    power_minus <= {
+      (POWER_FULL_W - SPLIT)'(power_high[1][0]) + (POWER_FULL_W - SPLIT)'(power_high[1][1]) +
+          (POWER_FULL_W - SPLIT)'(power_low[1][SPLIT]),
+      power_low[1][SPLIT-1:0]
+    };
+
+    held_plus <= power_plus[POWER_SHIFT+:POWER_W];
+    held_minus <= power_minus[POWER_SHIFT+:POWER_W];
+    high_greater <= power_plus[POWER_FULL_W-1:COMPARE_SPLIT] >
+        power_minus[POWER_FULL_W-1:COMPARE_SPLIT];
+    high_equal <= power_plus[POWER_FULL_W-1:COMPARE_SPLIT] ==
+        power_minus[POWER_FULL_W-1:COMPARE_SPLIT];
+    low_not_less <= power_plus[COMPARE_SPLIT-1:0] >= power_minus[COMPARE_SPLIT-1:0];
   end
 
   // The power is below 2^43, so bits 42:11 hold all of it
   always_ff @(posedge clk) begin
-    if (power_plus >= power_minus) begin
-      power <= power_plus[POWER_SHIFT+:POWER_W];
+    if (high_greater || (high_equal && low_not_less)) begin
+      power <= held_plus;
     end else begin
-      power <= power_minus[POWER_SHIFT+:POWER_W];
+      power <= held_minus;
     end
   end
 

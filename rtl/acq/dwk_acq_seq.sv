@@ -40,6 +40,7 @@ module dwk_acq_seq
   localparam logic [SNAP_COUNT_W-1:0] LAST_SAMPLE = SNAP_COUNT_W'(ACQ_SNAPSHOT - 1);
   localparam logic [SNAP_COUNT_W-1:0] LAST_LOAD = SNAP_COUNT_W'(PASS_HYPS - 1);
   localparam int STAGES = 5;
+  localparam int PHASE_HALF = FREQ_W / 2;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -57,7 +58,9 @@ module dwk_acq_seq
   logic       [       HYP_W-1:0] two_l;
   logic       [       BIN_W-1:0] bin;
   logic       [      FREQ_W-1:0] frequency;
-  logic       [      FREQ_W-1:0] theta;
+  logic       [  PHASE_HALF-1:0] theta_low;
+  logic                          theta_carry;
+  logic       [  PHASE_HALF-1:0] theta_high;
   logic       [SNAP_COUNT_W-1:0] index;
   logic                          parity;
 
@@ -113,7 +116,9 @@ module dwk_acq_seq
       two_l          <= '0;
       bin            <= '0;
       frequency      <= '0;
-      theta          <= '0;
+      theta_low      <= '0;
+      theta_carry    <= 1'b0;
+      theta_high     <= '0;
       index          <= '0;
       parity         <= 1'b0;
       pass_start     <= '0;
@@ -163,16 +168,24 @@ module dwk_acq_seq
           index     <= index + 1'b1;
           drain_hyp <= (drain_hyp + 1'b1 == two_l) ? '0 : drain_hyp + 1'b1;
           if (index == LAST_LOAD) begin
-            state  <= (state == SEQ_FINAL) ? SEQ_IDLE : SEQ_STREAM;
-            index  <= '0;
-            theta  <= '0;
+            state <= (state == SEQ_FINAL) ? SEQ_IDLE : SEQ_STREAM;
+            index <= '0;
+            theta_low <= '0;
+            theta_carry <= 1'b0;
+            theta_high <= '0;
             parity <= !pass_start[0];
           end
         end
 
         SEQ_STREAM: begin
           index <= index + 1'b1;
-          theta <= theta + frequency;
+          // The high half of the carrier phase takes the low half's carry a
+          // sample later, so it holds the phase of the sample one stage down
+          // the stream, where the wipe-off reads it.
+          {theta_carry, theta_low} <= {1'b0, theta_low} + {1'b0, frequency[PHASE_HALF-1:0]};
+          if (index != '0) begin
+            theta_high <= theta_high + frequency[FREQ_W-1:PHASE_HALF] + PHASE_HALF'(theta_carry);
+          end
           if (index[0]) begin
             parity <= !parity;
           end
@@ -243,16 +256,16 @@ module dwk_acq_seq
   // ===========================================================================
   // Stream pipeline
   // ===========================================================================
-  acq_op_t                         stage_op   [1:STAGES];
-  acq_tag_t                        stage_tag  [1:STAGES];
-  logic        [              5:0] phase_index[     1:2];
+  acq_op_t                         stage_op    [1:STAGES];
+  acq_tag_t                        stage_tag   [1:STAGES];
+  logic        [              5:0] phase_index;
   logic        [              2:0] lane;
   logic signed [     SAMPLE_W-1:0] sample_i;
   logic signed [     SAMPLE_W-1:0] sample_q;
   logic signed [       WIPE_W-1:0] wiped_i;
   logic signed [       WIPE_W-1:0] wiped_q;
-  logic signed [       WIPE_W-1:0] pair_i     [     3:4];
-  logic signed [       WIPE_W-1:0] pair_q     [     3:4];
+  logic signed [       WIPE_W-1:0] pair_i      [     3:4];
+  logic signed [       WIPE_W-1:0] pair_q      [     3:4];
   logic signed [      VALUE_W-1:0] held_i;
   logic signed [      VALUE_W-1:0] held_q;
   logic        [SAMPLE_CODE_W-1:0] lane_code;
@@ -278,15 +291,14 @@ module dwk_acq_seq
   assign lane_code = snap_rdata[lane*SAMPLE_CODE_W+:SAMPLE_CODE_W];
 
   always_ff @(posedge clk) begin
-    lane           <= index[2:0];
-    phase_index[1] <= theta[FREQ_W-1-:6];
-    phase_index[2] <= phase_index[1];
-    sample_i       <= {lane_code[DEC_CODE_W-1:0], 1'b1};
-    sample_q       <= {lane_code[SAMPLE_CODE_W-1:DEC_CODE_W], 1'b1};
+    lane        <= index[2:0];
+    phase_index <= theta_high[PHASE_HALF-1-:6];
+    sample_i    <= {lane_code[DEC_CODE_W-1:0], 1'b1};
+    sample_q    <= {lane_code[SAMPLE_CODE_W-1:DEC_CODE_W], 1'b1};
   end
 
   dwk_corr_wipe u_wipe (
-      .phase_index(phase_index[2]),
+      .phase_index(phase_index),
       .sample_i   (sample_i),
       .sample_q   (sample_q),
       .wiped_i    (wiped_i),

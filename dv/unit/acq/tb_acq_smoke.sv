@@ -433,6 +433,10 @@ module tb_acq_smoke;
     if (status[6:4] == 0) fail("no result");
   endtask
 
+  longint unsigned last_main = 0;
+  longint unsigned last_second = 0;
+  bit last_detected = 1'b0;
+
   task automatic check_result(job_t job, int tolerance_hyp, int signal_hyp, int signal_bin,
                               bit bit_true);
     logic [31:0] status;
@@ -457,6 +461,9 @@ module tb_acq_smoke;
       fail("result status");
     end
     if (t0_low % 15 != 0) fail("T0 not a pair boundary");
+    last_main = main;
+    last_second = second;
+    last_detected = status[1];
     first_output = 2 * int'(t0_low / 15);
     if (bit_true) begin
       expected = reference(
@@ -679,6 +686,21 @@ module tb_acq_smoke;
     wait_result(100_000);
     check_result(job, 0, -1, 0, 1'b1);
 
+    // Thresholds on both sides of the detection limit
+    begin
+      int limit;
+      limit = int'((256 * last_main) / last_second);
+      for (int above = 0; above < 2; above++) begin
+        job.threshold = limit + above;
+        write_job(job);
+        write_reg(ACQ_CMD, 32'h1);
+        wait_result(100_000);
+        check_result(job, 0, -1, 0, 1'b1);
+        if (last_detected != (above == 0))
+          fail($sformatf("detection at THRESHOLD %0d", limit + above));
+      end
+    end
+
     // ABORT during a capture drops the held snapshot, and a queue of four
     // refuses a fifth job
     job.reuse = 1'b0;
@@ -755,7 +777,7 @@ module tb_acq_smoke;
     end
     check_reg(ACQ_STATUS, 32'h200);
 
-    if (done_pulses != 13 || full_pulses != 1) begin
+    if (done_pulses != 15 || full_pulses != 1) begin
       fail($sformatf("%0d ACQ_DONE and %0d ACQ_QUEUE_FULL pulses", done_pulses, full_pulses));
     end
     if (errors == 0) begin
