@@ -18,7 +18,8 @@ module dwk_acq_power
   localparam int PARTS = 4;
   localparam int TERMS = 2 * PARTS;
   localparam int HALF_W = MAG_W / 2;
-  localparam int STAGES = 11;
+  localparam int LOWER_W = 6;
+  localparam int STAGES = 12;
   localparam int WIDE_W = SUM_W + 1;
   localparam int PAIR_W = SQUARE_W + 1;
   localparam int SPLIT = SQUARE_W / 2;
@@ -76,23 +77,50 @@ module dwk_acq_power
   // Squares
   // ===========================================================================
 
-  // Each magnitude is below 2^22 and is squared from its two 11-bit halves
-  logic [MAG_W-1:0] magnitude[TERMS];
-  logic [MAG_W-1:0] high_high[TERMS];
-  logic [MAG_W-1:0] high_low[TERMS];
-  logic [MAG_W-1:0] low_low[TERMS];
-  logic [SQUARE_W-1:0] square[TERMS];
+  // Each magnitude is below 2^22 and is squared from its two 11-bit halves.
+  // Every 11-bit product is formed from the upper 5 and the lower 6 bits of
+  // one factor in one stage and summed in the next.
+  localparam int PART_W = HALF_W + LOWER_W;
+
+  typedef enum int {
+    HIGH_HIGH,
+    HIGH_LOW,
+    LOW_LOW
+  } product_e;
+
+  logic [   MAG_W-1:0] magnitude[TERMS];
+  logic [  HALF_W-1:0] factor_a [TERMS][3];
+  logic [  HALF_W-1:0] factor_b [TERMS][3];
+  logic [  PART_W-1:0] part_high[TERMS][3];
+  logic [  PART_W-1:0] part_low [TERMS][3];
+  logic [   MAG_W-1:0] product  [TERMS][3];
+  logic [SQUARE_W-1:0] square   [TERMS];
+
+  always_comb begin
+    for (int index = 0; index < TERMS; index++) begin
+      factor_a[index][HIGH_HIGH] = magnitude[index][MAG_W-1-:HALF_W];
+      factor_b[index][HIGH_HIGH] = magnitude[index][MAG_W-1-:HALF_W];
+      factor_a[index][HIGH_LOW]  = magnitude[index][MAG_W-1-:HALF_W];
+      factor_b[index][HIGH_LOW]  = magnitude[index][HALF_W-1:0];
+      factor_a[index][LOW_LOW]   = magnitude[index][HALF_W-1:0];
+      factor_b[index][LOW_LOW]   = magnitude[index][HALF_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < TERMS; index++) begin
       magnitude[index] <= MAG_W'(term[index][WIDE_W-1] ? -term[index] : term[index]);
-      high_high[index] <= MAG_W'(magnitude[index][MAG_W-1-:HALF_W]) *
-          MAG_W'(magnitude[index][MAG_W-1-:HALF_W]);
-      high_low[index] <= MAG_W'(magnitude[index][MAG_W-1-:HALF_W]) *
-          MAG_W'(magnitude[index][HALF_W-1:0]);
-      low_low[index] <= MAG_W'(magnitude[index][HALF_W-1:0]) * MAG_W'(magnitude[index][HALF_W-1:0]);
-      square[index] <= (SQUARE_W'(high_high[index]) << MAG_W) +
-          (SQUARE_W'(high_low[index]) << (HALF_W + 1)) + SQUARE_W'(low_low[index]);
+      for (int kind = 0; kind < 3; kind++) begin
+        part_high[index][kind] <= PART_W'(factor_a[index][kind]) *
+            PART_W'(factor_b[index][kind][HALF_W-1:LOWER_W]);
+        part_low[index][kind] <= PART_W'(factor_a[index][kind]) *
+            PART_W'(factor_b[index][kind][LOWER_W-1:0]);
+        product[index][kind] <= (MAG_W'(part_high[index][kind]) << LOWER_W) +
+            MAG_W'(part_low[index][kind]);
+      end
+      square[index] <= (SQUARE_W'(product[index][HIGH_HIGH]) << MAG_W) +
+          (SQUARE_W'(product[index][HIGH_LOW]) << (HALF_W + 1)) +
+          SQUARE_W'(product[index][LOW_LOW]);
     end
   end
 

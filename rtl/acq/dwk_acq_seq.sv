@@ -58,6 +58,8 @@ module dwk_acq_seq
   logic       [       HYP_W-1:0] two_l;
   logic       [       BIN_W-1:0] bin;
   logic       [      FREQ_W-1:0] frequency;
+  logic                          frequency_carry;
+  logic                          frequency_high_due;
   logic       [  PHASE_HALF-1:0] theta_low;
   logic                          theta_carry;
   logic       [  PHASE_HALF-1:0] theta_high;
@@ -111,30 +113,41 @@ module dwk_acq_seq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state          <= SEQ_IDLE;
-      seek_sent      <= 1'b0;
-      two_l          <= '0;
-      bin            <= '0;
-      frequency      <= '0;
-      theta_low      <= '0;
-      theta_carry    <= 1'b0;
-      theta_high     <= '0;
-      index          <= '0;
-      parity         <= 1'b0;
-      pass_start     <= '0;
-      left           <= '0;
-      pass_count     <= '0;
-      pass_bin_first <= 1'b0;
-      prev_valid     <= 1'b0;
-      prev_count     <= '0;
-      prev_bin       <= '0;
-      prev_bin_first <= 1'b0;
-      prev_bin_last  <= 1'b0;
-      prev_job_last  <= 1'b0;
-      drain_hyp      <= '0;
+      state              <= SEQ_IDLE;
+      seek_sent          <= 1'b0;
+      two_l              <= '0;
+      bin                <= '0;
+      frequency          <= '0;
+      frequency_carry    <= 1'b0;
+      frequency_high_due <= 1'b0;
+      theta_low          <= '0;
+      theta_carry        <= 1'b0;
+      theta_high         <= '0;
+      index              <= '0;
+      parity             <= 1'b0;
+      pass_start         <= '0;
+      left               <= '0;
+      pass_count         <= '0;
+      pass_bin_first     <= 1'b0;
+      prev_valid         <= 1'b0;
+      prev_count         <= '0;
+      prev_bin           <= '0;
+      prev_bin_first     <= 1'b0;
+      prev_bin_last      <= 1'b0;
+      prev_job_last      <= 1'b0;
+      drain_hyp          <= '0;
     end else if (abort) begin
-      state <= SEQ_IDLE;
+      state              <= SEQ_IDLE;
+      frequency_high_due <= 1'b0;
     end else begin
+      // The high half of the next bin's frequency follows a cycle after the
+      // low half, long before the next stream reads it
+      if (frequency_high_due) begin
+        frequency[FREQ_W-1:PHASE_HALF] <= frequency[FREQ_W-1:PHASE_HALF] +
+            step[FREQ_W-1:PHASE_HALF] + PHASE_HALF'(frequency_carry);
+        frequency_high_due <= 1'b0;
+      end
+
       case (state)
         SEQ_IDLE: begin
           if (start) begin
@@ -205,8 +218,10 @@ module dwk_acq_seq
             left           <= next_left;
             pass_bin_first <= next_bin;
             if (next_bin) begin
-              bin       <= bin + 1'b1;
-              frequency <= frequency + step;
+              bin <= bin + 1'b1;
+              {frequency_carry, frequency[PHASE_HALF-1:0]} <=
+                  {1'b0, frequency[PHASE_HALF-1:0]} + {1'b0, step[PHASE_HALF-1:0]};
+              frequency_high_due <= 1'b1;
             end
           end
         end

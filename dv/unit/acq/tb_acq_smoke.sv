@@ -512,7 +512,10 @@ module tb_acq_smoke;
   int done_pulses = 0;
   int full_pulses = 0;
 
+  int flush_cycles = 0;
+
   always @(posedge clk) begin
+    if (u_dut.u_fill.state == u_dut.u_fill.FILL_FLUSH) flush_cycles++;
     if (acq_done) done_pulses++;
     if (acq_queue_full) full_pulses++;
   end
@@ -677,6 +680,21 @@ module tb_acq_smoke;
     check_result(job, 1, 0, 0, 1'b1);
     if (fill_reads != 16) fail($sformatf("%0d code SRAM reads for 16 words", fill_reads));
 
+    // ABORT in the middle of the memory fill, then the same job whole
+    job.tag = 17;
+    write_job(job);
+    write_reg(ACQ_CMD, 32'h1);
+    repeat (4) @(posedge clk);
+    write_reg(ACQ_CMD, 32'h2);
+    check_reg(ACQ_RES_STATUS, 32'h0011_000D);
+    write_reg(ACQ_CMD, 32'h4);
+    fill_reads = 0;
+    place_signal(job, 280);
+    write_reg(ACQ_CMD, 32'h1);
+    wait_result(1_000_000);
+    check_result(job, 1, 0, 0, 1'b1);
+    if (fill_reads != 16) fail($sformatf("%0d code SRAM reads for 16 words", fill_reads));
+
     // The same snapshot again, with no capture
     job.reuse = 1'b1;
     job.boc   = 1'b1;
@@ -777,7 +795,8 @@ module tb_acq_smoke;
     end
     check_reg(ACQ_STATUS, 32'h200);
 
-    if (done_pulses != 15 || full_pulses != 1) begin
+    if (flush_cycles == 0) fail("no abort during a memory fill");
+    if (done_pulses != 17 || full_pulses != 1) begin
       fail($sformatf("%0d ACQ_DONE and %0d ACQ_QUEUE_FULL pulses", done_pulses, full_pulses));
     end
     if (errors == 0) begin
