@@ -48,9 +48,9 @@ make mutant-proofs     Every row closed by an equivalence proof
 ==========
 
 The mutants and the check that decides each are listed in the following
-table. A test name is that of ``dv/tests.list``. Rows M16, M06 and M07 left
-the table when timing work removed their lines, and M31, M32 and M33 were
-drawn in their place.
+table. A test name is that of ``dv/tests.list``. Rows M16, M06, M07 and M21
+left the table when timing work removed their lines, and M31, M32, M33 and
+M36 were drawn in their place.
 
 .. list-table::
    :header-rows: 1
@@ -164,12 +164,6 @@ drawn in their place.
      - ``window_busy <= 1'b1;``
      - ``window_busy <= 1'b0;``
      - test ``trk_d``
-   * - M21
-     - trk
-     - data
-     - ``W_CARRIER_LOCK: carrier_metric <= 32'(METRIC_W'(signed'(ram_data)) + carrier_step);``
-     - ``W_CARRIER_LOCK: carrier_metric <= 32'(METRIC_W'(signed'(ram_data)) - carrier_step);``
-     - test ``trk_d``
    * - M22
      - trk
      - data
@@ -242,6 +236,12 @@ drawn in their place.
      - ``+ (HALF_W + 1)'(slew_down);``
      - ``- (HALF_W + 1)'(slew_down);``
      - test ``nco_random``
+   * - M36
+     - trk
+     - data
+     - ``1: return negative ? -26'sd1238021 : 26'sd1238021;``
+     - ``1: return negative ? +26'sd1238021 : 26'sd1238021;``
+     - test ``trk_d``
 
 4. Survivors
 ============

@@ -22,7 +22,7 @@ module dwk_trk_path
     output logic         runs_finished,
     output logic         cordic_busy,
     output logic         div_busy,
-    output logic         mult_busy,
+    output logic         filter_busy,
 
     // Dump words
     input logic                 port_capture,
@@ -55,45 +55,51 @@ module dwk_trk_path
     output logic               code_lock_next
 );
 
-  localparam int CORDIC_CYCLES = 62;
-  localparam int DIV_CYCLES = 17;
-  localparam int MULT_CYCLES = 8;
-  localparam int FINISH_CYCLES = 74;
+  localparam int CORDIC_CYCLES = 83;
+  localparam int DIV_CYCLES = 70;
+  localparam int FILTER_CYCLES = 32;
+  localparam int FINISH_CYCLES = 95;
   localparam int COUNT_W = 7;
 
   // ===========================================================================
   // Free choices
   // ===========================================================================
   logic free_div;
-  logic free_mult;
+  logic free_filter;
   logic free_finished;
   logic free_costas;
 
   // ===========================================================================
   // Busy timing
   // ===========================================================================
-  // The CORDIC runs exactly CORDIC_CYCLES, two for the fold and three an
-  // iteration. The divider and multiplier may be busy in any pattern, never
-  // longer than their latency at a stretch, and the runs may finish late,
-  // never more than FINISH_CYCLES at a stretch.
+  // The CORDIC runs exactly CORDIC_CYCLES, three for the fold and four an
+  // iteration. The divider and the filter sums may be busy in any pattern,
+  // never longer at a stretch than the limits that dwk_trk_path_chk asserts
+  // in simulation, and the filter sums only after a word, a product step or
+  // a filter step has armed them. The runs may finish late, never more than
+  // FINISH_CYCLES after a start, and stay finished until the next start.
   logic [COUNT_W-1:0] cordic_left;
   logic [COUNT_W-1:0] div_stretch;
-  logic [COUNT_W-1:0] mult_stretch;
+  logic [COUNT_W-1:0] filter_stretch;
   logic [COUNT_W-1:0] finish_stretch;
+  logic filter_armed;
+  logic finished;
   logic costas_mode;
 
   assign cordic_busy   = cordic_left != '0;
   assign div_busy      = free_div && div_stretch < COUNT_W'(DIV_CYCLES);
-  assign mult_busy     = free_mult && mult_stretch < COUNT_W'(MULT_CYCLES);
-  assign runs_finished = free_finished || finish_stretch >= COUNT_W'(FINISH_CYCLES);
+  assign filter_busy   = filter_armed && free_filter && filter_stretch < COUNT_W'(FILTER_CYCLES);
+  assign runs_finished = finished;
   assign costas        = costas_mode;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cordic_left    <= '0;
       div_stretch    <= '0;
-      mult_stretch   <= '0;
+      filter_stretch <= '0;
       finish_stretch <= '0;
+      filter_armed   <= 1'b0;
+      finished       <= 1'b0;
       costas_mode    <= 1'b0;
     end else begin
       if (cordic_start) begin
@@ -102,8 +108,15 @@ module dwk_trk_path
         cordic_left <= cordic_left - 1'b1;
       end
       div_stretch    <= div_busy ? div_stretch + 1'b1 : '0;
-      mult_stretch   <= mult_busy ? mult_stretch + 1'b1 : '0;
-      finish_stretch <= runs_finished ? '0 : finish_stretch + 1'b1;
+      filter_stretch <= filter_busy ? filter_stretch + 1'b1 : '0;
+      filter_armed   <= filter_busy || filter_sum || filter_words || ram_capture || port_capture;
+      if (update_begin || cordic_start) begin
+        finished       <= 1'b0;
+        finish_stretch <= '0;
+      end else if (!finished) begin
+        finished       <= free_finished || finish_stretch >= COUNT_W'(FINISH_CYCLES);
+        finish_stretch <= finish_stretch + 1'b1;
+      end
       // The mode holds for a whole update
       if (update_begin) begin
         costas_mode <= free_costas;

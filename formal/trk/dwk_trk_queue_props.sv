@@ -9,7 +9,7 @@ module dwk_trk_queue_props
     parameter  int NUM_BANDS    = 2,
     parameter  int NUM_CHANNELS = 3,
     localparam int SLOTS        = NUM_BANDS * NUM_CHANNELS,
-    localparam int AGE_W        = $clog2(SLOTS + 1)
+    localparam int PAIRS        = SLOTS * (SLOTS - 1) / 2
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -21,11 +21,14 @@ module dwk_trk_queue_props
     input logic                                   head_dump,
     input logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] queued,
     input logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] dump_flag,
-    input logic [    AGE_W-1:0]                   stamp        [NUM_BANDS][NUM_CHANNELS],
-    input logic [    AGE_W-1:0]                   arrival_count
+    input logic [    PAIRS-1:0]                   ahead
 );
 
   localparam int COUNT_W = $clog2(SLOTS + 1);
+
+  function automatic int pair(int i, int j);
+    return i * SLOTS - i * (i + 1) / 2 + j - i - 1;
+  endfunction
 
   // ===========================================================================
   // Watched channel
@@ -82,72 +85,97 @@ module dwk_trk_queue_props
   end
 
   // ===========================================================================
-  // Ages
+  // Order
   // ===========================================================================
-  // A request is older than another when its age is larger, or equal on a
-  // lower channel. The invariants below make the wait bound inductive: ages
-  // leave no gap from 1 up to the oldest, and the head is the oldest.
-  logic [AGE_W-1:0] age[NUM_BANDS][NUM_CHANNELS];
-  logic ages_dense;
+  // Slot i is ahead of slot j when the order bit says so. The invariants
+  // below make the wait bound inductive: the order of the queued slots is
+  // transitive, the head is ahead of every other queued slot, and the slots
+  // ahead of the watched one plus the pops since its arrival stay below
+  // SLOTS.
+  logic [SLOTS-1:0] slot_queued;
+  logic [SLOTS-1:0] slot_head;
+  logic [SLOTS-1:0] slot_watch;
+  logic order_transitive;
   logic head_oldest;
   logic [COUNT_W-1:0] older;
   logic head_single;
 
+  assign slot_queued = queued;
+  assign slot_head   = head_select;
+  assign slot_watch  = watch;
   assign head_single = head_select != '0 && (head_select & (head_select - 1'b1)) == '0;
 
-  function automatic logic is_older(int b, int c, int other_b, int other_c);
-    return age[b][c] > age[other_b][other_c] ||
-        (age[b][c] == age[other_b][other_c] &&
-         b * NUM_CHANNELS + c < other_b * NUM_CHANNELS + other_c);
+  function automatic logic is_ahead(int i, int j);
+    if (i < j) begin
+      return ahead[pair(i, j)];
+    end else if (i > j) begin
+      return !ahead[pair(j, i)];
+    end
+    return 1'b0;
   endfunction
 
   always_comb begin
-    for (int b = 0; b < NUM_BANDS; b++) begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        age[b][c] = arrival_count - stamp[b][c];
-      end
-    end
-
-    ages_dense = 1'b1;
-    for (int b = 0; b < NUM_BANDS; b++) begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        for (int value = 1; value <= SLOTS; value++) begin
-          if (queued[b][c] && 32'(age[b][c]) >= value) begin
-            logic found;
-            found = 1'b0;
-            for (int other_b = 0; other_b < NUM_BANDS; other_b++) begin
-              for (int other_c = 0; other_c < NUM_CHANNELS; other_c++) begin
-                if (queued[other_b][other_c] && 32'(age[other_b][other_c]) == value) begin
-                  found = 1'b1;
-                end
-              end
-            end
-            ages_dense = ages_dense && found;
+    order_transitive = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        for (int k = 0; k < SLOTS; k++) begin
+          if (slot_queued[i] && slot_queued[j] && slot_queued[k] && i != j && j != k && i != k &&
+              is_ahead(
+                  i, j
+              ) && is_ahead(
+                  j, k
+              ) && !is_ahead(
+                  i, k
+              )) begin
+            order_transitive = 1'b0;
           end
-        end
-        if (queued[b][c] && (age[b][c] == '0 || 32'(age[b][c]) > SLOTS)) begin
-          ages_dense = 1'b0;
         end
       end
     end
 
     head_oldest = 1'b1;
     older = '0;
-    for (int b = 0; b < NUM_BANDS; b++) begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        logic ahead_of_watch;
-        ahead_of_watch = is_older(b, c, int'(watch_band), int'(watch_channel));
-        for (int other_b = 0; other_b < NUM_BANDS; other_b++) begin
-          for (int other_c = 0; other_c < NUM_CHANNELS; other_c++) begin
-            logic ahead_of_head;
-            ahead_of_head = is_older(other_b, other_c, b, c);
-            if (head_select[b][c] && queued[other_b][other_c] && ahead_of_head) begin
-              head_oldest = 1'b0;
-            end
-          end
+    for (int i = 0; i < SLOTS; i++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        if (slot_head[i] && slot_queued[j] && is_ahead(j, i)) begin
+          head_oldest = 1'b0;
         end
-        if (queued[b][c] && !watch[b][c] && ahead_of_watch) begin
+        if (slot_watch[i] && slot_queued[j] && is_ahead(j, i)) begin
           older = older + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Arrival order itself: a slot is ahead of the watched one exactly when
+  // its entry came first, or in the same cycle on a lower slot.
+  logic [SLOTS-1:0] slot_popped;
+  logic [SLOTS-1:0] slot_new;
+  logic [SLOTS-1:0] earlier;
+  logic order_matches;
+
+  assign slot_popped = pop ? slot_head : '0;
+  assign slot_new    = (req_dump | req_commit) & (~queued | slot_popped);
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < SLOTS; j++) begin
+      if (|(slot_new & slot_watch)) begin
+        earlier[j] <= (slot_queued[j] && !slot_popped[j]) || (slot_new[j] && j < int'(
+            watch_band) * NUM_CHANNELS + int'(watch_channel));
+      end else if (slot_new[j]) begin
+        earlier[j] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    order_matches = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        if (watched && slot_watch[i] && slot_queued[j] && i != j && is_ahead(
+                j, i
+            ) != earlier[j]) begin
+          order_matches = 1'b0;
         end
       end
     end
@@ -163,13 +191,15 @@ module dwk_trk_queue_props
       // At most every other channel is served ahead of a waiting request
       assert (32'(passed) < SLOTS);
       assert (!watched || 32'(passed) + 32'(older) < SLOTS);
-      assert (ages_dense);
+      assert (order_transitive);
+      assert (order_matches);
       assert (!head_valid || head_oldest);
 
       // Requests of one channel are one entry, and only queued ones leave
       assert (watched == |(queued & watch));
       assert (!pop || |(head_select & queued));
       assert (!head_valid || head_single);
+      assert (!head_valid || (head_select & ~queued) == '0);
       assert (!pop || head_dump == |(dump_flag & head_select));
     end
   end

@@ -74,6 +74,5 @@ bind dwk_trk_queue dwk_trk_queue_props #(
     .head_dump    (head_dump),
     .queued       (queued),
     .dump_flag    (dump_flag),
-    .stamp        (stamp),
-    .arrival_count(arrival_count)
+    .ahead        (ahead)
 );

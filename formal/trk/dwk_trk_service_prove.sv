@@ -236,7 +236,7 @@ module dwk_trk_service_prove
   // Cycles spent in one step of the sequence, where a step is a state with
   // its RAM word and correlator run. The limits below add up, over the
   // longest service (an update commit copying 12 words, six runs, 23 loaded
-  // and 12 stored words), to 644 cycles.
+  // and 12 stored words), to 900 cycles.
   localparam int STAY_W = 7;
 
   logic [4:0] step_state;
@@ -268,23 +268,24 @@ module dwk_trk_service_prove
   // PENDING, STORE
   always_comb begin
     case (u_seq.state)
-      5'd1, 5'd3, 5'd4, 5'd18, 5'd19, 5'd21: stay_limit = 7'd1;
-      5'd8:                                  stay_limit = 7'd5;
-      5'd11:                                 stay_limit = 7'd66;
-      5'd15:                                 stay_limit = 7'd20;
-      5'd17:                                 stay_limit = 7'd12;
-      5'd20:                                 stay_limit = 7'd76;
-      default:                               stay_limit = 7'd2;
+      5'd1, 5'd3, 5'd4, 5'd18, 5'd21: stay_limit = 7'd1;
+      5'd8:                           stay_limit = 7'd5;
+      5'd11:                          stay_limit = 7'd87;
+      5'd15:                          stay_limit = 7'd73;
+      5'd17:                          stay_limit = 7'd36;
+      5'd19:                          stay_limit = 7'd33;
+      5'd20:                          stay_limit = 7'd97;
+      default:                        stay_limit = 7'd2;
     endcase
   end
 
   // ===========================================================================
   // Properties
   // ===========================================================================
-  // The stay task bounds one service at 644 cycles, and the order task
+  // The stay task bounds one service at 900 cycles, and the order task
   // bounds the services ahead of a waiting request. A request is therefore
-  // served within SLOTS services of at most 644 cycles plus a few cycles of
-  // queue latency each, under 16,000 cycles for 24 channels. That is far
+  // served within SLOTS services of at most 900 cycles plus a few cycles of
+  // queue latency each, under 22,000 cycles for 24 channels. That is far
   // below the 46,000 cycles of the shortest integration, which discharges
   // the request rule above.
   always_comb begin

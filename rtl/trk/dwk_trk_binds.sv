@@ -63,6 +63,7 @@ bind dwk_trk_path dwk_trk_path_chk u_path_chk (
     .rst_n         (rst_n),
     .div_start     (div_start),
     .div_busy      (div_busy),
+    .filter_busy   (filter_busy),
     .port_capture  (port_capture),
     .ram_capture   (ram_capture),
     .ram_read_word (ram_read_word),

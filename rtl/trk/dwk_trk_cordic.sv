@@ -25,28 +25,30 @@ module dwk_trk_cordic
   // ===========================================================================
   // Angle table, atan(2^-i) in 2^-24 cycle
   // ===========================================================================
-  function automatic logic signed [ANGLE_SUM_W-1:0] step_angle(input logic [ITERATION_W-1:0] index);
+  // The table holds both signs, so no negation follows it.
+  function automatic logic signed [ANGLE_SUM_W-1:0] step_angle(input logic [ITERATION_W-1:0] index,
+                                                               input logic negative);
     case (index)
-      0:    return 26'sd2097152;
-      1:    return 26'sd1238021;
-      2:    return 26'sd654136;
-      3:    return 26'sd332050;
-      4:    return 26'sd166669;
-      5:    return 26'sd83416;
-      6:    return 26'sd41718;
-      7:    return 26'sd20860;
-      8:    return 26'sd10430;
-      9:    return 26'sd5215;
-      10:   return 26'sd2608;
-      11:   return 26'sd1304;
-      12:   return 26'sd652;
-      13:   return 26'sd326;
-      14:   return 26'sd163;
-      15:   return 26'sd81;
-      16:   return 26'sd41;
-      17:   return 26'sd20;
-      18:   return 26'sd10;
-      19:   return 26'sd5;
+      0: return negative ? -26'sd2097152 : 26'sd2097152;
+      1: return negative ? -26'sd1238021 : 26'sd1238021;
+      2: return negative ? -26'sd654136 : 26'sd654136;
+      3: return negative ? -26'sd332050 : 26'sd332050;
+      4: return negative ? -26'sd166669 : 26'sd166669;
+      5: return negative ? -26'sd83416 : 26'sd83416;
+      6: return negative ? -26'sd41718 : 26'sd41718;
+      7: return negative ? -26'sd20860 : 26'sd20860;
+      8: return negative ? -26'sd10430 : 26'sd10430;
+      9: return negative ? -26'sd5215 : 26'sd5215;
+      10: return negative ? -26'sd2608 : 26'sd2608;
+      11: return negative ? -26'sd1304 : 26'sd1304;
+      12: return negative ? -26'sd652 : 26'sd652;
+      13: return negative ? -26'sd326 : 26'sd326;
+      14: return negative ? -26'sd163 : 26'sd163;
+      15: return negative ? -26'sd81 : 26'sd81;
+      16: return negative ? -26'sd41 : 26'sd41;
+      17: return negative ? -26'sd20 : 26'sd20;
+      18: return negative ? -26'sd10 : 26'sd10;
+      19: return negative ? -26'sd5 : 26'sd5;
       default: return '0;
     endcase
   endfunction
@@ -54,12 +56,12 @@ module dwk_trk_cordic
   typedef enum logic [1:0] {
     PHASE_SHIFT,
     PHASE_LOW,
+    PHASE_MIDDLE,
     PHASE_HIGH
   } phase_e;
 
-  localparam int LOW_W = MAG_W / 2;
-  localparam int HIGH_W = MAG_W - LOW_W;
-  localparam int SUM_W = LOW_W + 1;
+  localparam int PART_W = MAG_W / 3;
+  localparam int ANGLE_PART_W = ANGLE_SUM_W / 2;
 
   phase_e phase;
   logic folding;
@@ -79,17 +81,27 @@ module dwk_trk_cordic
   logic signed [ANGLE_SUM_W-1:0] z_step;
   logic x_carry;
   logic y_carry;
-  logic [SUM_W-1:0] x_low_sum;
-  logic [SUM_W-1:0] y_low_sum;
+  logic z_carry;
+
+  // One part of each sum with its carry
+  function automatic logic [PART_W:0] part_sum(input logic [PART_W-1:0] a,
+                                               input logic [PART_W-1:0] b, input logic carry);
+    return {1'b0, a} + {1'b0, b} + (PART_W + 1)'(carry);
+  endfunction
+
+  function automatic logic [ANGLE_PART_W:0] angle_sum(
+      input logic [ANGLE_PART_W-1:0] a, input logic [ANGLE_PART_W-1:0] b, input logic carry);
+    return {1'b0, a} + {1'b0, b} + (ANGLE_PART_W + 1)'(carry);
+  endfunction
 
   // ===========================================================================
   // Control
   // ===========================================================================
 
-  // Each iteration takes three cycles: the shift, then the low and the high
-  // half of the add. This keeps the barrel shifter and each carry chain in
-  // cycles of their own. The fold negation runs first through the same two
-  // add cycles, so a run takes 62 cycles.
+  // Each iteration takes four cycles: the shift, then the three 12-bit parts
+  // of the add, to keep the barrel shifter and each carry chain in cycles of
+  // their own. The fold negation runs first through the same three add
+  // cycles, so a run takes 83 cycles.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy      <= 1'b0;
@@ -106,8 +118,9 @@ module dwk_trk_cordic
         iteration <= '0;
       end else if (busy) begin
         case (phase)
-          PHASE_SHIFT: phase <= PHASE_LOW;
-          PHASE_LOW:   phase <= PHASE_HIGH;
+          PHASE_SHIFT:  phase <= PHASE_LOW;
+          PHASE_LOW:    phase <= PHASE_MIDDLE;
+          PHASE_MIDDLE: phase <= PHASE_HIGH;
           default: begin
             phase   <= PHASE_SHIFT;
             folding <= 1'b0;
@@ -136,9 +149,8 @@ module dwk_trk_cordic
   assign y_shifted   = y >>> iteration;
   assign rotate_down = !y[MAG_W-1];
 
-  assign x_low_sum   = SUM_W'(x[LOW_W-1:0]) + SUM_W'(x_step[LOW_W-1:0]) + SUM_W'(x_carry);
-  assign y_low_sum   = SUM_W'(y[LOW_W-1:0]) + SUM_W'(y_step[LOW_W-1:0]) + SUM_W'(y_carry);
-
+  // The sums of x and y are split into 12-bit parts and the angle sum into
+  // 13-bit parts, each carry registered, to shorten the iteration's chains.
   always_ff @(posedge clk) begin
     if (start) begin
       x       <= x_start;
@@ -149,25 +161,42 @@ module dwk_trk_cordic
       z_step  <= '0;
       x_carry <= x_in[31];
       y_carry <= x_in[31];
+      z_carry <= 1'b0;
     end else if (busy) begin
       case (phase)
         PHASE_SHIFT: begin
           x_step  <= rotate_down ? y_shifted : ~y_shifted;
           y_step  <= rotate_down ? ~x_shifted : x_shifted;
-          z_step  <= rotate_down ? step_angle(iteration) : -step_angle(iteration);
+          z_step  <= step_angle(iteration, !rotate_down);
           x_carry <= !rotate_down;
           y_carry <= rotate_down;
+          z_carry <= 1'b0;
         end
         PHASE_LOW: begin
-          x[LOW_W-1:0] <= x_low_sum[LOW_W-1:0];
-          y[LOW_W-1:0] <= y_low_sum[LOW_W-1:0];
-          z            <= z + z_step;
-          x_carry      <= x_low_sum[LOW_W];
-          y_carry      <= y_low_sum[LOW_W];
+          {x_carry, x[PART_W-1:0]} <= part_sum(x[PART_W-1:0], x_step[PART_W-1:0], x_carry);
+          {y_carry, y[PART_W-1:0]} <= part_sum(y[PART_W-1:0], y_step[PART_W-1:0], y_carry);
+          {z_carry, z[ANGLE_PART_W-1:0]} <= angle_sum(
+              z[ANGLE_PART_W-1:0], z_step[ANGLE_PART_W-1:0], z_carry
+          );
+        end
+        PHASE_MIDDLE: begin
+          {x_carry, x[2*PART_W-1:PART_W]} <= part_sum(
+              x[2*PART_W-1:PART_W], x_step[2*PART_W-1:PART_W], x_carry
+          );
+          {y_carry, y[2*PART_W-1:PART_W]} <= part_sum(
+              y[2*PART_W-1:PART_W], y_step[2*PART_W-1:PART_W], y_carry
+          );
+          z[ANGLE_SUM_W-1:ANGLE_PART_W] <= ANGLE_PART_W'(angle_sum(
+              z[ANGLE_SUM_W-1:ANGLE_PART_W], z_step[ANGLE_SUM_W-1:ANGLE_PART_W], z_carry
+          ));
         end
         default: begin
-          x[MAG_W-1:LOW_W] <= x[MAG_W-1:LOW_W] + x_step[MAG_W-1:LOW_W] + HIGH_W'(x_carry);
-          y[MAG_W-1:LOW_W] <= y[MAG_W-1:LOW_W] + y_step[MAG_W-1:LOW_W] + HIGH_W'(y_carry);
+          x[MAG_W-1:2*PART_W] <= PART_W'(part_sum(
+              x[MAG_W-1:2*PART_W], x_step[MAG_W-1:2*PART_W], x_carry
+          ));
+          y[MAG_W-1:2*PART_W] <= PART_W'(part_sum(
+              y[MAG_W-1:2*PART_W], y_step[MAG_W-1:2*PART_W], y_carry
+          ));
         end
       endcase
     end

@@ -19,7 +19,7 @@ module dwk_trk_path
     output logic         runs_finished,
     output logic         cordic_busy,
     output logic         div_busy,
-    output logic         mult_busy,
+    output logic         filter_busy,
 
     // Dump words
     input logic                 port_capture,
@@ -52,6 +52,24 @@ module dwk_trk_path
     output logic               code_lock_next
 );
 
+  localparam int FILTER_CHUNKS = (FILTER_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int PADDED_W = FILTER_CHUNKS * CHUNK_W;
+  localparam int LAST_CHUNK = FILTER_CHUNKS - 1;
+  localparam int TARGETS = 5;
+  localparam int METRICS = 2;
+  localparam int METRIC_STEPS = 6;
+  localparam int CODE = 0;
+  localparam int CARRIER = 1;
+
+  // Filter sums and the NCO word sums, by the state they are summed into
+  typedef enum logic [2:0] {
+    TARGET_CARRIER,
+    TARGET_RATE,
+    TARGET_CODE,
+    TARGET_CARRIER_SUM,
+    TARGET_CODE_SUM
+  } filter_target_e;
+
   // Mode and dump fields
   logic [SHIFT_W-1:0] lock_shift;
   logic [JUMP_W-1:0] jump_count;
@@ -79,28 +97,72 @@ module dwk_trk_path
   logic [SQUARE_W-1:0] square_i;
 
   // Filters
+  logic signed [FILTER_W-1:0] filter_state[TARGETS];
+  logic signed [FILTER_W-1:0] filter_next[TARGETS];
   logic signed [FILTER_W-1:0] carrier_rate;
   logic signed [FILTER_W-1:0] carrier_frequency;
   logic signed [FILTER_W-1:0] code_frequency;
   logic signed [FILTER_W-1:0] carrier_term;
   logic signed [FILTER_W-1:0] code_term;
+  logic signed [FILTER_W-1:0] carrier_saturated;
+  logic signed [FILTER_W-1:0] code_saturated;
+  logic signed [FILTER_W-1:0] rate_saturated;
   logic signed [FILTER_W-1:0] carrier_sum;
   logic signed [FILTER_W-1:0] code_sum;
   logic signed [FILTER_W-WORD_SHIFT-1:0] carrier_shifted;
   logic signed [FILTER_W-WORD_SHIFT-1:0] code_shifted;
+  logic [1:0] word_steps;
+  logic words_pending;
+  logic filter_busy_sums;
+
+  // Filter sums, one chunk a cycle
+  logic term_valid;
+  logic [MUL_TAG_W-1:0] term_tag;
+  logic signed [FILTER_W-1:0] term;
+  logic add_valid;
+  filter_target_e add_target;
+  logic signed [FILTER_W-1:0] add_term;
+  logic [TARGETS-1:0] add_select;
+  logic [FILTER_CHUNKS-1:0] chunk_valid;
+  logic [TARGETS-1:0] chunk_select[FILTER_CHUNKS];
+  logic [PADDED_W-1:0] chunk_term[FILTER_CHUNKS];
+  logic chunk_carry[FILTER_CHUNKS];
+  logic [CHUNK_W:0] chunk_sum[FILTER_CHUNKS];
 
   // Lock detectors and bump-jump
   logic signed [31:0] carrier_metric;
   logic [31:0] code_metric;
-  logic signed [METRIC_W-1:0] carrier_step;
-  logic signed [METRIC_W-1:0] code_step;
-  logic [ANGLE_W-1:0] angle_step;
+  logic [METRICS-1:0] metric_capture;
+  logic [METRIC_STEPS-1:0] metric_steps[METRICS];
+  logic [METRIC_W-1:0] metric_input[METRICS];
+  logic [METRIC_W-1:0] metric_previous[METRICS];
+  logic [METRIC_W-1:0] metric_difference[METRICS];
+  logic [31:0] metric_step[METRICS];
+  logic [31:0] metric_sum[METRICS];
+  logic metric_carry[METRICS];
+  logic [CHUNK_W:0] angle_low;
+  logic angle_borrow;
+  logic angle_step_valid;
+  logic prev_valid;
+  logic [ANGLE_W-CHUNK_W-1:0] prev_high;
+  logic [CHUNK_W-1:0] angle_step;
+  logic [ANGLE_W-CHUNK_W-1:0] angle_high;
   logic carrier_on_hit;
   logic carrier_off_hit;
   logic code_on_hit;
   logic code_off_hit;
   logic [31:0] loop_status;
   logic [31:0] loop_status_next;
+  logic [JUMP_W-1:0] early_up;
+  logic [JUMP_W-1:0] early_down;
+  logic [JUMP_W-1:0] late_up;
+  logic [JUMP_W-1:0] late_down;
+  logic early_up_hit;
+  logic early_down_hit;
+  logic late_up_hit;
+  logic late_down_hit;
+  logic [3:0] early_below;
+  logic [COUNT_W-1:0] jumps_up;
   logic [COUNT_W-1:0] update_count;
 
   // Loop RAM word and engines
@@ -112,18 +174,18 @@ module dwk_trk_path
   logic div_start;
   logic div_from_square;
   logic div_for_code;
-  logic signed [NUMERATOR_W-1:0] div_numerator;
-  logic [DIVISOR_W-1:0] div_divisor;
+  logic [DIVISOR_W-1:0] div_first;
+  logic [DIVISOR_W-1:0] div_second;
   logic div_done;
   logic signed [QUOTIENT_W-1:0] div_quotient;
   logic mult_in_valid;
   logic signed [31:0] mult_a;
   logic signed [31:0] mult_b;
   logic [MUL_TAG_W-1:0] mult_in_tag;
+  logic mult_busy;
   logic mult_out_valid;
   logic signed [PRODUCT_W-1:0] mult_product;
   logic [MUL_TAG_W-1:0] mult_out_tag;
-  logic signed [FILTER_W-1:0] product_term;
   logic preload;
 
   // ===========================================================================
@@ -250,25 +312,26 @@ module dwk_trk_path
   assign div_from_square = mult_out_valid && mult_out_tag == MUL_SQUARE_Q;
   assign div_start = div_from_square || (cordic_done && finished_run == RUN_LATE);
 
+  // The divider takes (first - second) / (first + second)
   always_comb begin
     if (div_from_square) begin
-      div_numerator = NUMERATOR_W'(square_i) - NUMERATOR_W'(mult_product);
-      div_divisor   = DIVISOR_W'(square_i) + mult_product;
+      div_first  = DIVISOR_W'(square_i);
+      div_second = mult_product;
     end else begin
-      div_numerator = NUMERATOR_W'(early_magnitude) - NUMERATOR_W'(cordic_magnitude);
-      div_divisor   = DIVISOR_W'(early_magnitude) + DIVISOR_W'(cordic_magnitude);
+      div_first  = DIVISOR_W'(early_magnitude);
+      div_second = DIVISOR_W'(cordic_magnitude);
     end
   end
 
   dwk_trk_div u_div (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (div_start),
-      .numerator(div_numerator),
-      .divisor  (div_divisor),
-      .busy     (div_busy),
-      .done     (div_done),
-      .quotient (div_quotient)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (div_start),
+      .first   (div_first),
+      .second  (div_second),
+      .busy    (div_busy),
+      .done    (div_done),
+      .quotient(div_quotient)
   );
 
   always_ff @(posedge clk) begin
@@ -324,7 +387,21 @@ module dwk_trk_path
       .out_tag  (mult_out_tag)
   );
 
-  assign product_term = FILTER_W'(mult_product >>> TERM_SHIFT);
+  // Each product is registered as its filter term before it is summed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      term_valid <= 1'b0;
+    end else begin
+      term_valid <= mult_out_valid && mult_out_tag <= MUL_TAG_W'(W_DLL2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mult_out_valid) begin
+      term     <= FILTER_W'(mult_product >>> TERM_SHIFT);
+      term_tag <= mult_out_tag;
+    end
+  end
 
   // ===========================================================================
   // Loop RAM words
@@ -333,9 +410,7 @@ module dwk_trk_path
     ram_data <= ram_rdata;
   end
 
-  assign carrier_step = (METRIC_W'(carrier_ratio) - METRIC_W'(signed'(ram_data))) >>> lock_shift;
-  assign code_step    = $signed(METRIC_W'(code_power) - METRIC_W'(ram_data)) >>> lock_shift;
-  assign angle_step   = phase_error - ram_data[ANGLE_W-1:0];
+  assign angle_low = {1'b0, phase_error[CHUNK_W-1:0]} - {1'b0, ram_data[CHUNK_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (ram_capture) begin
@@ -351,25 +426,106 @@ module dwk_trk_path
           last_seq       <= ram_data[SEQ_W-1:0];
           last_seq_valid <= ram_data[LAST_SEQ_VALID];
         end
-        W_UPDATES:      update_count <= ram_data[COUNT_W-1:0];
-        W_CODE_LOCK:    code_metric <= 32'(METRIC_W'(ram_data) + code_step);
-        W_CARRIER_LOCK: carrier_metric <= 32'(METRIC_W'(signed'(ram_data)) + carrier_step);
-        W_LOOP_STATUS:  loop_status <= ram_data;
-        W_PREV: begin
-          if (!ram_data[PREV_VALID]) begin
-            frequency_error <= '0;
-          end else if (costas) begin
-            frequency_error <= ANGLE_W'(signed'(angle_step[ANGLE_W-2:0]));
-          end else begin
-            frequency_error <= angle_step;
-          end
+        W_UPDATES:     update_count <= ram_data[COUNT_W-1:0];
+        W_CODE_LOCK: begin
+          metric_input[CODE]    <= METRIC_W'(code_power);
+          metric_previous[CODE] <= METRIC_W'(ram_data);
         end
-        W_CLOCK_ON:     carrier_on_hit <= carrier_metric >= signed'(ram_data);
-        W_CLOCK_OFF:    carrier_off_hit <= carrier_metric < signed'(ram_data);
-        W_PLOCK_ON:     code_on_hit <= code_metric >= ram_data;
-        W_PLOCK_OFF:    code_off_hit <= code_metric < ram_data;
-        default:        ;
+        W_CARRIER_LOCK: begin
+          metric_input[CARRIER]    <= METRIC_W'(carrier_ratio);
+          metric_previous[CARRIER] <= METRIC_W'(signed'(ram_data));
+        end
+        W_LOOP_STATUS: loop_status <= ram_data;
+        W_PREV: begin
+          angle_step[CHUNK_W-1:0] <= angle_low[CHUNK_W-1:0];
+          angle_borrow            <= angle_low[CHUNK_W];
+          prev_high               <= ram_data[ANGLE_W-1:CHUNK_W];
+          prev_valid              <= ram_data[PREV_VALID];
+        end
+        W_CLOCK_ON:    carrier_on_hit <= carrier_metric >= signed'(ram_data);
+        W_CLOCK_OFF:   carrier_off_hit <= carrier_metric < signed'(ram_data);
+        W_PLOCK_ON:    code_on_hit <= code_metric >= ram_data;
+        W_PLOCK_OFF:   code_off_hit <= code_metric < ram_data;
+        default:       ;
       endcase
+    end
+  end
+
+  // The angle difference is split after bit 16 with its borrow registered,
+  // to shorten the carry chain from the loop RAM word to the FLL error.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      angle_step_valid <= 1'b0;
+    end else begin
+      angle_step_valid <= ram_capture && ram_read_word == W_PREV;
+    end
+  end
+
+  assign angle_high = phase_error[ANGLE_W-1:CHUNK_W] - prev_high -
+      (ANGLE_W - CHUNK_W)'(angle_borrow);
+
+  always_ff @(posedge clk) begin
+    if (angle_step_valid) begin
+      if (!prev_valid) begin
+        frequency_error <= '0;
+      end else if (costas) begin
+        frequency_error <= ANGLE_W'(signed'({angle_high[ANGLE_W-CHUNK_W-2:0], angle_step}));
+      end else begin
+        frequency_error <= {angle_high, angle_step};
+      end
+    end
+  end
+
+  // Lock filter steps: the difference, the shift and the sum, each add in
+  // 16-bit chunks with the carry registered, to shorten the carry chains of
+  // the lock metrics. The thresholds are read at least ten words later.
+  assign metric_capture[CODE]    = ram_capture && ram_read_word == W_CODE_LOCK;
+  assign metric_capture[CARRIER] = ram_capture && ram_read_word == W_CARRIER_LOCK;
+  assign code_metric             = metric_sum[CODE];
+  assign carrier_metric          = signed'(metric_sum[CARRIER]);
+
+  always_ff @(posedge clk) begin
+    for (int metric = 0; metric < METRICS; metric++) begin
+      if (!rst_n) begin
+        metric_steps[metric] <= '0;
+      end else begin
+        metric_steps[metric] <= {metric_steps[metric][METRIC_STEPS-2:0], metric_capture[metric]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int metric = 0; metric < METRICS; metric++) begin
+      logic [METRIC_W-1:0] input_word;
+      logic [METRIC_W-1:0] previous;
+
+      input_word = metric_input[metric];
+      previous   = metric_previous[metric];
+      if (metric_steps[metric][0]) begin
+        {metric_carry[metric], metric_difference[metric][CHUNK_W-1:0]} <=
+            {1'b0, input_word[CHUNK_W-1:0]} - {1'b0, previous[CHUNK_W-1:0]};
+      end
+      if (metric_steps[metric][1]) begin
+        {metric_carry[metric], metric_difference[metric][2*CHUNK_W-1:CHUNK_W]} <=
+            {1'b0, input_word[2*CHUNK_W-1:CHUNK_W]} - {1'b0, previous[2*CHUNK_W-1:CHUNK_W]} -
+            (CHUNK_W + 1)'(metric_carry[metric]);
+      end
+      if (metric_steps[metric][2]) begin
+        metric_difference[metric][METRIC_W-1:2*CHUNK_W] <=
+            input_word[METRIC_W-1:2*CHUNK_W] - previous[METRIC_W-1:2*CHUNK_W] -
+            (METRIC_W - 2 * CHUNK_W)'(metric_carry[metric]);
+      end
+      if (metric_steps[metric][3]) begin
+        metric_step[metric] <= 32'(signed'(metric_difference[metric]) >>> lock_shift);
+      end
+      if (metric_steps[metric][4]) begin
+        {metric_carry[metric], metric_sum[metric][CHUNK_W-1:0]} <=
+            {1'b0, previous[CHUNK_W-1:0]} + {1'b0, metric_step[metric][CHUNK_W-1:0]};
+      end
+      if (metric_steps[metric][5]) begin
+        metric_sum[metric][31:CHUNK_W] <= previous[31:CHUNK_W] + metric_step[metric][31:CHUNK_W] +
+            (32 - CHUNK_W)'(metric_carry[metric]);
+      end
     end
   end
 
@@ -381,48 +537,171 @@ module dwk_trk_path
   // ===========================================================================
   // State words come in well before the first product.
   assign preload           = ram_capture && ram_read_word >= W_CF_LO && ram_read_word <= W_DF_HI;
-  assign carrier_sum       = saturate_state(carrier_frequency) + carrier_term;
-  assign code_sum          = saturate_state(code_frequency) + code_term;
+  assign carrier_frequency = filter_state[TARGET_CARRIER];
+  assign carrier_rate      = filter_state[TARGET_RATE];
+  assign code_frequency    = filter_state[TARGET_CODE];
+  assign carrier_sum       = filter_state[TARGET_CARRIER_SUM];
+  assign code_sum          = filter_state[TARGET_CODE_SUM];
+  assign rate_saturated    = saturate_state(carrier_rate);
+  assign carrier_saturated = saturate_state(carrier_frequency);
+  assign code_saturated    = saturate_state(code_frequency);
   assign carrier_shifted   = SHIFTED_W'(carrier_sum >>> WORD_SHIFT);
   assign code_shifted      = SHIFTED_W'(code_sum >>> WORD_SHIFT);
 
-  always_ff @(posedge clk) begin
-    if (preload) begin
-      case (ram_read_word)
-        W_CF_LO: carrier_frequency[31:0] <= ram_data;
-        W_CF_HI:
-        carrier_frequency[FILTER_W-1:32] <= (FILTER_W - 32)'(signed'(ram_data[STATE_W-33:0]));
-        W_CR_LO: carrier_rate[31:0] <= ram_data;
-        W_CR_HI: carrier_rate[FILTER_W-1:32] <= (FILTER_W - 32)'(signed'(ram_data[STATE_W-33:0]));
-        W_DF_LO: code_frequency[31:0] <= ram_data;
-        default: code_frequency[FILTER_W-1:32] <= (FILTER_W - 32)'(signed'(ram_data[STATE_W-33:0]));
-      endcase
-    end else if (mult_out_valid) begin
-      case (mult_out_tag)
-        MUL_TAG_W'(W_PLL1): carrier_term <= product_term;
-        MUL_TAG_W'(W_PLL2), MUL_TAG_W'(W_FLL1):
-        carrier_frequency <= carrier_frequency + product_term;
-        MUL_TAG_W'(W_PLL3), MUL_TAG_W'(W_FLL2): carrier_rate <= carrier_rate + product_term;
-        MUL_TAG_W'(W_DLL1): code_term <= product_term;
-        MUL_TAG_W'(W_DLL2): code_frequency <= code_frequency + product_term;
-        MUL_SQUARE_I: square_i <= SQUARE_W'(mult_product);
+  // Terms summed into a state: products, the rate into the frequency, and
+  // the proportional terms into the NCO word sums
+  always_comb begin
+    add_valid  = 1'b0;
+    add_target = TARGET_CARRIER;
+    add_term   = term;
+    if (term_valid) begin
+      case (term_tag)
+        MUL_TAG_W'(W_PLL2), MUL_TAG_W'(W_FLL1): add_valid = 1'b1;
+        MUL_TAG_W'(W_PLL3), MUL_TAG_W'(W_FLL2): begin
+          add_valid  = 1'b1;
+          add_target = TARGET_RATE;
+        end
+        MUL_TAG_W'(W_DLL2): begin
+          add_valid  = 1'b1;
+          add_target = TARGET_CODE;
+        end
         default: ;
       endcase
     end else if (filter_sum) begin
-      carrier_rate      <= carrier_open ? '0 : saturate_state(carrier_rate);
-      carrier_frequency <= carrier_frequency + saturate_state(carrier_rate);
-    end else if (filter_words) begin
+      add_valid = 1'b1;
+      add_term  = rate_saturated;
+    end else if (word_steps[0]) begin
+      add_valid  = 1'b1;
+      add_target = TARGET_CARRIER_SUM;
+      add_term   = carrier_term;
+    end else if (word_steps[1]) begin
+      add_valid  = 1'b1;
+      add_target = TARGET_CODE_SUM;
+      add_term   = code_term;
+    end
+  end
+
+  // Every 50-bit sum runs over 16-bit chunks, one a cycle with its carry
+  // registered, to shorten the carry chains of the filter sums. A sum into
+  // the state that the sum before changed still finds each chunk updated.
+  // The request is registered with its state as a one-hot select.
+  always_comb begin
+    add_select = '0;
+    add_select[add_target] = 1'b1;
+  end
+
+  always_comb begin
+    for (int chunk = 0; chunk < FILTER_CHUNKS; chunk++) begin
+      logic [PADDED_W-1:0] state;
+
+      state = '0;
+      for (int target = 0; target < TARGETS; target++) begin
+        if (chunk_select[chunk][target]) begin
+          state = state | PADDED_W'(filter_state[target]);
+        end
+      end
+      chunk_sum[chunk] = {1'b0, state[chunk*CHUNK_W+:CHUNK_W]} +
+          {1'b0, chunk_term[chunk][chunk*CHUNK_W+:CHUNK_W]} + (CHUNK_W + 1)'(chunk_carry[chunk]);
+    end
+
+    for (int target = 0; target < TARGETS; target++) begin
+      filter_next[target] = filter_state[target];
+      for (int chunk = 0; chunk < FILTER_CHUNKS - 1; chunk++) begin
+        if (chunk_valid[chunk] && chunk_select[chunk][target]) begin
+          filter_next[target][chunk*CHUNK_W+:CHUNK_W] = chunk_sum[chunk][CHUNK_W-1:0];
+        end
+      end
+      if (chunk_valid[LAST_CHUNK] && chunk_select[LAST_CHUNK][target]) begin
+        filter_next[target][FILTER_W-1:LAST_CHUNK*CHUNK_W] =
+            chunk_sum[LAST_CHUNK][FILTER_W-LAST_CHUNK*CHUNK_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_valid   <= '0;
+      word_steps    <= '0;
+      words_pending <= 1'b0;
+    end else begin
+      chunk_valid <= {chunk_valid[FILTER_CHUNKS-2:0], add_valid};
+      word_steps  <= {word_steps[0], filter_words};
+      if (filter_words) begin
+        words_pending <= 1'b1;
+      end else if (!filter_busy_sums) begin
+        words_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chunk_select[0] <= add_select;
+    chunk_term[0]   <= PADDED_W'(add_term);
+    chunk_carry[0]  <= 1'b0;
+    for (int chunk = 1; chunk < FILTER_CHUNKS; chunk++) begin
+      chunk_select[chunk] <= chunk_select[chunk-1];
+      chunk_term[chunk]   <= chunk_term[chunk-1];
+      chunk_carry[chunk]  <= chunk_sum[chunk-1][CHUNK_W];
+    end
+  end
+
+  assign filter_busy_sums = mult_busy || term_valid || chunk_valid != '0 || word_steps != '0;
+  assign filter_busy      = filter_busy_sums || words_pending;
+
+  // NCO words once the word sums are complete
+  always_ff @(posedge clk) begin
+    if (words_pending && !filter_busy_sums) begin
       carrier_word <= nco_word(carrier_shifted);
       code_word    <= nco_word(code_shifted);
+    end
+  end
+
+  // Filter terms and the square of the tracked I
+  always_ff @(posedge clk) begin
+    if (term_valid && term_tag == MUL_TAG_W'(W_PLL1)) begin
+      carrier_term <= term;
+    end
+    if (term_valid && term_tag == MUL_TAG_W'(W_DLL1)) begin
+      code_term <= term;
+    end
+    if (mult_out_valid && mult_out_tag == MUL_SQUARE_I) begin
+      square_i <= SQUARE_W'(mult_product);
+    end
+  end
+
+  // States: preload, the chunks of sums, and the step that takes the
+  // saturated frequencies into the NCO word sums
+  always_ff @(posedge clk) begin
+    if (preload) begin
+      case (ram_read_word)
+        W_CF_LO: filter_state[TARGET_CARRIER][31:0] <= ram_data;
+        W_CF_HI:
+        filter_state[TARGET_CARRIER][FILTER_W-1:32] <=
+            (FILTER_W - 32)'(signed'(ram_data[STATE_W-33:0]));
+        W_CR_LO: filter_state[TARGET_RATE][31:0] <= ram_data;
+        W_CR_HI:
+        filter_state[TARGET_RATE][FILTER_W-1:32] <= (FILTER_W - 32)'(signed'(ram_data[STATE_W-33:0]));
+        W_DF_LO: filter_state[TARGET_CODE][31:0] <= ram_data;
+        default:
+        filter_state[TARGET_CODE][FILTER_W-1:32] <= (FILTER_W - 32)'(signed'(ram_data[STATE_W-33:0]));
+      endcase
+    end else if (filter_words) begin
+      filter_state[TARGET_CARRIER_SUM] <= carrier_saturated;
+      filter_state[TARGET_CODE_SUM]    <= code_saturated;
       if (carrier_open) begin
-        carrier_frequency <= nco_state(dump_carrier);
+        filter_state[TARGET_CARRIER] <= nco_state(dump_carrier);
       end else begin
-        carrier_frequency <= saturate_state(carrier_frequency);
+        filter_state[TARGET_CARRIER] <= carrier_saturated;
       end
       if (code_open) begin
-        code_frequency <= nco_state(dump_code);
+        filter_state[TARGET_CODE] <= nco_state(dump_code);
       end else begin
-        code_frequency <= saturate_state(code_frequency);
+        filter_state[TARGET_CODE] <= code_saturated;
+      end
+    end else begin
+      filter_state <= filter_next;
+      if (filter_sum) begin
+        filter_state[TARGET_RATE] <= carrier_open ? '0 : rate_saturated;
       end
     end
   end
@@ -430,40 +709,57 @@ module dwk_trk_path
   // ===========================================================================
   // Bump-jump
   // ===========================================================================
+  // Both outcomes of each counter and their tests are prepared from the
+  // status word, read long before the step, so the step itself only selects.
   always_ff @(posedge clk) begin
-    logic [ JUMP_W-1:0] very_early_count;
-    logic [ JUMP_W-1:0] very_late_count;
-    logic [COUNT_W-1:0] jumps;
+    logic [JUMP_W-1:0] very_early_count;
+    logic [JUMP_W-1:0] very_late_count;
 
     very_early_count = loop_status[JUMP_W-1:0];
     very_late_count  = loop_status[2*JUMP_W-1:JUMP_W];
-    jumps            = loop_status[2*JUMP_W+:COUNT_W];
+
+    early_up   <= very_early_count + 1'b1;
+    late_up    <= very_late_count + 1'b1;
+    early_down <= (very_early_count != '0) ? very_early_count - 1'b1 : '0;
+    late_down  <= (very_late_count != '0) ? very_late_count - 1'b1 : '0;
+    jumps_up   <= loop_status[2*JUMP_W+:COUNT_W] + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    early_up_hit   <= early_up >= jump_count;
+    early_down_hit <= early_down >= jump_count;
+    late_up_hit    <= late_up >= jump_count;
+    late_down_hit  <= late_down >= jump_count;
+    early_below[0] <= early_down < late_down;
+    early_below[1] <= early_down < late_up;
+    early_below[2] <= early_up < late_down;
+    early_below[3] <= early_up < late_up;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [JUMP_W-1:0] very_early_count;
+    logic [JUMP_W-1:0] very_late_count;
+    logic hit;
+
+    very_early_count = very_early_ahead ? early_up : early_down;
+    very_late_count = very_late_ahead ? late_up : late_down;
+    hit = (very_early_ahead ? early_up_hit : early_down_hit) ||
+        (very_late_ahead ? late_up_hit : late_down_hit);
 
     if (jump_step) begin
-      jump      <= 1'b0;
-      jump_late <= 1'b0;
+      jump             <= 1'b0;
+      jump_late        <= 1'b0;
+      loop_status_next <= loop_status;
+      // At or above the count, in case a commit lowered it below a counter
       if (jump_count != '0 && !slew_flag) begin
-        if (very_early_ahead) begin
-          very_early_count = very_early_count + 1'b1;
-        end else if (very_early_count != '0) begin
-          very_early_count = very_early_count - 1'b1;
-        end
-        if (very_late_ahead) begin
-          very_late_count = very_late_count + 1'b1;
-        end else if (very_late_count != '0) begin
-          very_late_count = very_late_count - 1'b1;
-        end
-
-        // At or above the count, in case a commit lowered it below a counter
-        if (very_early_count >= jump_count || very_late_count >= jump_count) begin
-          jump      <= 1'b1;
-          jump_late <= very_early_count < very_late_count;
-          very_early_count = '0;
-          very_late_count  = '0;
-          jumps            = jumps + 1'b1;
+        if (hit) begin
+          jump             <= 1'b1;
+          jump_late        <= early_below[{very_early_ahead, very_late_ahead}];
+          loop_status_next <= {jumps_up, (2 * JUMP_W)'(0)};
+        end else begin
+          loop_status_next <= {loop_status[2*JUMP_W+:COUNT_W], very_late_count, very_early_count};
         end
       end
-      loop_status_next <= {jumps, very_late_count, very_early_count};
     end
   end
 

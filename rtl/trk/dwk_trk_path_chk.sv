@@ -9,6 +9,7 @@ module dwk_trk_path_chk
     input logic                   rst_n,
     input logic                   div_start,
     input logic                   div_busy,
+    input logic                   filter_busy,
     input logic                   port_capture,
     input logic                   ram_capture,
     input logic [LOOP_WORD_W-1:0] ram_read_word,
@@ -22,7 +23,34 @@ module dwk_trk_path_chk
     input logic                   runs_finished
 );
 
+  // Longest busy stretches, as the service proof takes them
+  localparam int DIV_LIMIT = 70;
+  localparam int FILTER_LIMIT = 32;
+
   logic coefficient_read;
+  int unsigned div_stretch;
+  int unsigned filter_stretch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !div_busy) begin
+      div_stretch <= 0;
+    end else begin
+      div_stretch <= div_stretch + 1;
+    end
+    if (!rst_n || !filter_busy) begin
+      filter_stretch <= 0;
+    end else begin
+      filter_stretch <= filter_stretch + 1;
+    end
+  end
+
+  a_divider_stretch :
+  assert property (@(posedge clk) disable iff (!rst_n) div_stretch < DIV_LIMIT)
+  else $error("divider busy for more than %0d cycles", DIV_LIMIT);
+
+  a_filter_stretch :
+  assert property (@(posedge clk) disable iff (!rst_n) filter_stretch < FILTER_LIMIT)
+  else $error("filter sums busy for more than %0d cycles", FILTER_LIMIT);
 
   assign coefficient_read = ram_capture && ram_read_word >= W_PLL1 && ram_read_word <= W_DLL2;
 

@@ -22,8 +22,8 @@ package dwk_trk_pkg;
   localparam int SHIFT_W = 4;  // LOCK_SHIFT
   localparam int METRIC_W = 34;  // lock filter step before the 32-bit metric
   localparam int POWER_SHIFT = 4;  // code lock input is MAG >> 4
-  localparam int NUMERATOR_W = 65;
   localparam int DIVISOR_W = 64;
+  localparam int CHUNK_W = 16;  // longest carry chain in a cycle
   localparam int PRODUCT_W = 64;
   localparam int JUMP_W = 8;
   localparam int COUNT_W = 16;  // updates served and jumps made

@@ -23,18 +23,7 @@ module dwk_trk_queue
 );
 
   localparam int SLOTS = NUM_BANDS * NUM_CHANNELS;
-  localparam int LEAVES = 1 << $clog2(SLOTS);
-
-  // Service is oldest first, so every channel that arrived after the oldest
-  // queued one is still queued. Ages therefore never exceed SLOTS.
-  localparam int AGE_W = $clog2(SLOTS + 1);
-
-  typedef struct packed {
-    logic                 valid;
-    logic [AGE_W-1:0]     age;
-    logic [BAND_W-1:0]    band;
-    logic [CHANNEL_W-1:0] channel;
-  } candidate_t;
+  localparam int PAIRS = SLOTS * (SLOTS - 1) / 2;
 
   logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] queued;
   logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] dump_flag;
@@ -42,12 +31,19 @@ module dwk_trk_queue
   logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] popped;
   logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] arrival;
   logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] new_entry;
-  logic [AGE_W-1:0] stamp[NUM_BANDS][NUM_CHANNELS];
-  logic [AGE_W-1:0] arrival_count;
   logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] head_select;
-  logic oldest_valid;
+  logic [PAIRS-1:0] ahead;
+  logic [SLOTS-1:0] slot_queued;
+  logic [SLOTS-1:0] slot_new;
+  logic [SLOTS-1:0] slot_oldest;
   logic [BAND_W-1:0] oldest_band;
   logic [CHANNEL_W-1:0] oldest_channel;
+
+  // Slots count in channel order, band 0 first. Bit pair(i, j) of ahead,
+  // for slot i below slot j, is set when i arrived first.
+  function automatic int pair(int i, int j);
+    return i * SLOTS - i * (i + 1) / 2 + j - i - 1;
+  endfunction
 
   // ===========================================================================
   // Arrivals and removal
@@ -60,69 +56,54 @@ module dwk_trk_queue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queued        <= '0;
-      dump_flag     <= '0;
-      commit_flag   <= '0;
-      arrival_count <= '0;
+      queued      <= '0;
+      dump_flag   <= '0;
+      commit_flag <= '0;
     end else begin
       queued      <= (queued & ~popped) | new_entry;
       dump_flag   <= (dump_flag & ~popped) | req_dump;
       commit_flag <= (commit_flag & ~popped) | req_commit;
-      if (|new_entry) begin
-        arrival_count <= arrival_count + 1'b1;
-      end
     end
   end
 
-  // Stamps are only read while queued
+  // ===========================================================================
+  // Arrival order
+  // ===========================================================================
+  // A new entry goes behind every queued one, and simultaneous entries go
+  // in slot order. Order bits are only read while both slots are queued.
+  assign slot_queued = queued;
+  assign slot_new = new_entry;
+
   always_ff @(posedge clk) begin
-    for (int b = 0; b < NUM_BANDS; b++) begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (new_entry[b][c]) begin
-          stamp[b][c] <= arrival_count;
+    for (int i = 0; i < SLOTS; i++) begin
+      for (int j = i + 1; j < SLOTS; j++) begin
+        if (slot_new[i] || slot_new[j]) begin
+          ahead[pair(i, j)] <= slot_new[j];
         end
       end
     end
   end
 
-  // ===========================================================================
-  // Oldest request
-  // ===========================================================================
-  // Leaves are in channel order, band 0 first, and a tie keeps the left
-  // node, so simultaneous arrivals go in channel order.
+  // The oldest entry is the one queued behind no other
   always_comb begin
-    candidate_t node  [LEAVES];
-    candidate_t left;
-    candidate_t right;
-
-    for (int leaf = 0; leaf < LEAVES; leaf++) begin
-      node[leaf] = '0;
-    end
-    for (int b = 0; b < NUM_BANDS; b++) begin
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        node[b*NUM_CHANNELS+c] = '{
-            valid: queued[b][c],
-            age: arrival_count - stamp[b][c],
-            band: BAND_W'(b),
-            channel: CHANNEL_W'(c)
-        };
-      end
-    end
-
-    for (int width = LEAVES >> 1; width >= 1; width = width >> 1) begin
-      for (int index = 0; index < width; index++) begin
-        left  = node[2*index];
-        right = node[2*index+1];
-        if (right.valid && (!left.valid || right.age > left.age)) begin
-          node[index] = right;
-        end else begin
-          node[index] = left;
+    oldest_band    = '0;
+    oldest_channel = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      logic behind;
+      behind = 1'b0;
+      for (int j = 0; j < SLOTS; j++) begin
+        if (j < i) begin
+          behind = behind || (slot_queued[j] && ahead[pair(j, i)]);
+        end else if (j > i) begin
+          behind = behind || (slot_queued[j] && !ahead[pair(i, j)]);
         end
       end
+      slot_oldest[i] = slot_queued[i] && !behind;
+      if (slot_oldest[i]) begin
+        oldest_band    = oldest_band | BAND_W'(i / NUM_CHANNELS);
+        oldest_channel = oldest_channel | CHANNEL_W'(i % NUM_CHANNELS);
+      end
     end
-    oldest_valid   = node[0].valid;
-    oldest_band    = node[0].band;
-    oldest_channel = node[0].channel;
   end
 
   // The head is dropped for the cycle after a pop, because it was chosen
@@ -134,15 +115,10 @@ module dwk_trk_queue
       head_channel <= '0;
       head_select  <= '0;
     end else begin
-      head_valid   <= oldest_valid && !pop;
+      head_valid   <= slot_oldest != '0 && !pop;
       head_band    <= oldest_band;
       head_channel <= oldest_channel;
-      for (int b = 0; b < NUM_BANDS; b++) begin
-        for (int c = 0; c < NUM_CHANNELS; c++) begin
-          head_select[b][c] <= oldest_valid && !pop && oldest_band == BAND_W'(b) &&
-                               oldest_channel == CHANNEL_W'(c);
-        end
-      end
+      head_select  <= pop ? '0 : slot_oldest;
     end
   end
 

@@ -132,7 +132,7 @@ module dwk_trk_seq
   logic cordic_start;
   logic cordic_busy;
   logic div_busy;
-  logic mult_busy;
+  logic filter_busy;
   logic carrier_open;
   logic code_open;
   logic costas;
@@ -162,7 +162,7 @@ module dwk_trk_seq
   assign cordic_start = state == S_RUN && !port_pending && !cordic_busy;
   assign update_begin = state == S_CHECK;
   assign filter_sum = state == S_FILTER_SUM;
-  assign filter_words = state == S_FILTER_WORDS;
+  assign filter_words = state == S_FILTER_WORDS && !filter_busy;
   assign jump_step = state == S_JUMP && runs_finished;
 
   always_ff @(posedge clk) begin
@@ -332,7 +332,7 @@ module dwk_trk_seq
         end
 
         S_FILTER_WAIT: begin
-          if (!ram_reads_open && !mult_busy) begin
+          if (!ram_reads_open && !filter_busy) begin
             state <= S_FILTER_SUM;
           end
         end
@@ -341,12 +341,15 @@ module dwk_trk_seq
           state <= S_FILTER_WORDS;
         end
 
+        // Each filter step waits for the split sums of the one before
         S_FILTER_WORDS: begin
-          state <= S_JUMP;
+          if (!filter_busy) begin
+            state <= S_JUMP;
+          end
         end
 
         S_JUMP: begin
-          if (runs_finished) begin
+          if (runs_finished && !filter_busy) begin
             state <= S_PENDING;
           end
         end
@@ -554,7 +557,7 @@ module dwk_trk_seq
       .runs_finished    (runs_finished),
       .cordic_busy      (cordic_busy),
       .div_busy         (div_busy),
-      .mult_busy        (mult_busy),
+      .filter_busy      (filter_busy),
       .port_capture     (port_capture),
       .port_tag         (port_tag),
       .rd_data          (rd_data),
