@@ -378,8 +378,10 @@ The tracked prompt ``(PI, PQ)`` is the pilot prompt, or the data prompt when
 6.5 Loop Filters
 ----------------
 
-Every filter term is ``T(C, e) = (C * e) >>> 24`` with ``C`` a 32-bit signed
-coefficient and ``e`` a discriminator output. The states ``CF``, ``CR`` and
+Every filter term is ``T(C, e) = (C * e) >>> (24 - s)`` with ``C`` a 32-bit
+signed coefficient, ``e`` a discriminator output and ``s`` the scale of the
+coefficient's loop, 0 to 15: PLL_SCALE for PLL1 to PLL3, FLL_SCALE for FLL1
+and FLL2, and DLL_SCALE for DLL1 and DLL2. The states ``CF``, ``CR`` and
 ``DF`` are 48-bit signed in units of 2^-16 of an NCO word, and each new state
 is saturated to 48 bits. With the carrier loop closed:
 
@@ -398,6 +400,37 @@ With the code loop closed:
 ``DF = sat_48(DF + T(DLL2, EC))``, ``code word = sat_32((DF + T(DLL1, EC)) >>> 16)``
 
 With the code loop open, ``DF = DUMP_CODE << 16`` and no code word is written.
+
+A loop is designed as coefficients ``C0`` for a scale of 0 and programmed as
+``C = round(C0 / 2^s)``, with the smallest ``s`` that keeps every coefficient
+of the loop within 32 bits. For a third-order PLL with natural frequency
+``w = Bn / 0.7845``, a second-order FLL and a second-order DLL, each with
+``w = Bn / 0.53``, integration time ``T`` in seconds and ``fs`` = 30.69 MHz,
+the coefficients ``C0`` are listed below.
+
+===========  =========================  ===========  =========================
+Coefficient  C0                         Coefficient  C0
+===========  =========================  ===========  =========================
+PLL1         ``2.4 w 2^48 / fs``        FLL1         ``1.414 w 2^48 / fs``
+PLL2         ``1.1 w^2 T 2^48 / fs``    FLL2         ``w^2 T 2^48 / fs``
+PLL3         ``w^3 T^2 2^48 / fs``      DLL1         ``1.414 w 2^56 / (fs G)``
+\                                       DLL2         ``w^2 T 2^56 / (fs G)``
+===========  =========================  ===========  =========================
+
+``G`` is the slope per chip of the normalized early-minus-late output at zero
+error, ``R'(d) / R(d)`` of the pilot replica's autocorrelation ``R`` at the
+early spacing ``d = DE / 16`` chip. It is -1.07 for BPSK at ``DE = 1`` and
+-12.2 for the 6:-2 MBOC pilot at ``DE = 3``, so the DLL coefficients of a
+tap pair on the main peak are negative.
+
+The scales cover PLL bandwidths from 2 to 40 Hz, FLL bandwidths from 1 to
+20 Hz and DLL bandwidths from 0.05 to 10 Hz at integrations from 1 to 20 ms,
+for slopes ``|G|`` from 0.25 to 200 per chip. That range holds every spacing
+``DE`` at which the early and late taps see at least 1/8 of the peak
+correlation for BPSK, BOC(1,1), BOC(6,1) and MBOC. Over the whole range no
+coefficient saturates and every coefficient is at least 100 in magnitude, so
+its rounding stays within 0.5%. PLL_SCALE and FLL_SCALE are then 0 and
+DLL_SCALE is at most 7.
 
 6.6 Lock Detectors
 ------------------

@@ -246,14 +246,16 @@ Offset  Name            Run  Fields
 0x68    START_LO             Start sample count, bits 31:0
 0x6C    START_HI             Start sample count, bits 63:32
 0x70    LOOP            R    [0] CARRIER_OPEN, [1] CODE_OPEN, [2] COSTAS,
-                             [11:8] LOCK_SHIFT, [23:16] JUMP_COUNT
-0x74    PLL1            R    Signed coefficient
-0x78    PLL2            R    Signed coefficient
-0x7C    PLL3            R    Signed coefficient
-0x80    FLL1            R    Signed coefficient
-0x84    FLL2            R    Signed coefficient
-0x88    DLL1            R    Signed coefficient
-0x8C    DLL2            R    Signed coefficient
+                             [11:8] LOCK_SHIFT, [15:12] DLL_SCALE,
+                             [23:16] JUMP_COUNT, [27:24] PLL_SCALE,
+                             [31:28] FLL_SCALE
+0x74    PLL1            R    Signed coefficient, scaled by PLL_SCALE
+0x78    PLL2            R    Signed coefficient, scaled by PLL_SCALE
+0x7C    PLL3            R    Signed coefficient, scaled by PLL_SCALE
+0x80    FLL1            R    Signed coefficient, scaled by FLL_SCALE
+0x84    FLL2            R    Signed coefficient, scaled by FLL_SCALE
+0x88    DLL1            R    Signed coefficient, scaled by DLL_SCALE
+0x8C    DLL2            R    Signed coefficient, scaled by DLL_SCALE
 0x90    CLOCK_ON        R    Carrier lock set threshold (signed, 2^-16)
 0x94    CLOCK_OFF       R    Carrier lock clear threshold (signed, 2^-16)
 0x98    PLOCK_ON        R    Code lock set threshold (unsigned)
