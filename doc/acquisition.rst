@@ -294,3 +294,34 @@ search and waits for room in the result queue. That result is written when a
 POP makes room. Code SRAM reads of an aborted memory fill that
 were already granted are received and discarded before the next job's fill
 starts.
+
+8. Structure
+============
+
+The engine is built from the units listed below. The snapshot RAM
+(2,048 x 64, eight 8-bit samples per word with I in the low nibble) and the
+replica buffer (256 x 64, chip ``i`` in bit ``i mod 64`` of word
+``floor(i / 64)``) sit behind the single-port RAM wrapper.
+
+===================  ==========================================================
+Unit                 Function
+===================  ==========================================================
+``dwk_acq``          Registers, commands, job and result queues, job sequence
+``dwk_acq_capture``  Decimator sink and snapshot writes
+``dwk_acq_fill``     Replica fill from the Gold generator or the code SRAM
+``dwk_acq_feed``     Replica half chips for the delay line, with prefetch
+``dwk_acq_seq``      Pass sequence, snapshot stream, carrier NCO, wipe-off and
+                     pair sums
+``dwk_acq_array``    256 correlators in groups of eight, each group with its
+                     own copy of the broadcast registers
+``dwk_acq_power``    Power of one drained correlator per cycle, 12 stages
+``dwk_acq_peak``     Sorted list of six per bin, main and second peak,
+                     threshold compare
+===================  ==========================================================
+
+The stream reaches the correlators as one operation per cycle. Two
+consecutive samples are combined into their sum, which the sine phase takes,
+and their difference, which the cosine phase takes, so each correlator has one
+adder for I and one for Q that the two phases share. Each sum is held in a
+12-bit low and an 11-bit high half, and the carry into the high half is added
+at the next update, which keeps every carry chain of the array at 12 bits.
