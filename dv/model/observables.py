@@ -112,6 +112,29 @@ def observed(band, channel, signal, front_end, earliest, pilot, data, loop, earl
 
 
 # ------------------------------------------------------------------------------
+# Loop coefficients
+# ------------------------------------------------------------------------------
+# A loop is designed as coefficients C0 for a scale of 0 and programmed as
+# round(C0 / 2^s) with the smallest scale s that keeps every coefficient of
+# the loop within 32 bits.
+
+def scaled(designed):
+    """Scale and coefficients of one loop from its coefficients C0."""
+    for scale in range(16):
+        values = {name: int(round(value / 2 ** scale)) for name, value in designed.items()}
+        if all(-(1 << 31) <= value < (1 << 31) for value in values.values()):
+            return scale, values
+    raise ValueError(f"no scale holds {designed}")
+
+
+def dll_design(bandwidth, integration, slope):
+    """Second-order DLL, slope G per chip of the normalized early-minus-late output."""
+    omega = bandwidth / 0.53
+    unit = 2.0 ** 56 / sc.SAMPLE_RATE / slope
+    return dict(dll1=1.414 * omega * unit, dll2=omega * omega * integration * unit)
+
+
+# ------------------------------------------------------------------------------
 # Errors of the latched records
 # ------------------------------------------------------------------------------
 

@@ -185,13 +185,17 @@ def study_wipe_off(band):
 
 
 def study_dead_zone(band):
+    """Code Doppler from zero up to and around the rate at which one integration
+    sweeps the replica across one sample of the grid."""
+    step = CASE.BANDS[band]["chip_rate"] / sc.SAMPLE_RATE / CASE.INTEGRATION
     print(f"band {band}: code Doppler, one satellite with dither, carrier 7.3 kHz unaided, "
           f"ideal wipe-off, PLL gain {STUDY_GAIN}, no initial error, boundaries from "
-          f"0.1 to 0.4 s")
-    for code_doppler in (0.0, 0.01, 0.1, 1.0, 3.0, 10.0, 30.0, 100.0, 300.0):
+          f"0.1 to 0.4 s; one grid sample per integration at {step:.2f} chip/s")
+    for code_doppler in (0.0, 0.01, 0.1, 1.0, 3.0, 10.0, 0.45 * step, 0.9 * step, step,
+                         1.1 * step, 2.5 * step):
         rows = run(band=band, doppler=7302.0, rate=0.0, code_doppler=code_doppler,
                    wipe="ideal", duration=0.4, settle=0.1, pll_gain=STUDY_GAIN)
-        print(f"  code Doppler {code_doppler:6.2f} chip/s  {summary(rows)}")
+        print(f"  code Doppler {code_doppler:7.2f} chip/s  {summary(rows)}")
 
 
 def study_loops(band):

@@ -59,12 +59,14 @@ END = EARLIEST + int(SETTLED * sc.SAMPLE_RATE) + (EPOCHS + 2) * EPOCH_PERIOD
 
 
 def loop_config():
+    """The code loop takes the smallest DLL_SCALE that holds its coefficients."""
+    slope = noisy.discriminator_slope((1, 0, 0), EARLY)
+    dll_scale, code = obs.scaled(obs.dll_design(DLL_BANDWIDTH, INTEGRATION, slope))
+    carrier = {name: int(round(value * sc.STATE_SCALE / INTEGRATION)) for name, value in
+               (("pll1", PLL_GAIN), ("pll2", 0.5 * PLL_GAIN ** 2), ("pll3", 0.1 * PLL_GAIN ** 3))}
     return model.LoopConfig(
         lock_shift=3, carrier_lock_on=int(0.7 * 65536), carrier_lock_off=int(0.5 * 65536),
-        code_lock_on=2000, code_lock_off=1000,
-        **{name: int(round(value * sc.STATE_SCALE / INTEGRATION)) for name, value in
-           (("pll1", PLL_GAIN), ("pll2", 0.5 * PLL_GAIN ** 2), ("pll3", 0.1 * PLL_GAIN ** 3))},
-        **noisy.code_coefficients(DLL_BANDWIDTH, INTEGRATION, (1, 0, 0), EARLY))
+        code_lock_on=2000, code_lock_off=1000, dll_scale=dll_scale, **carrier, **code)
 
 
 def build(num_bands):
