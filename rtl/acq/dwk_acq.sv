@@ -275,7 +275,7 @@ module dwk_acq
 
   assign two_l = {job_regs.length, 1'b0};
   assign memory_end = (CHIP_W + 1)'(job_regs.base) +
-      (({1'b0, job_regs.length} + (CHIP_W + 1)'(63)) >> 6);
+      (({1'b0, job_regs.length} + (CHIP_W + 1)'(REPLICA_WORD_W - 1)) >> CHIP_BIT_W);
 
   always_comb begin
     gold_ok = job_regs.stages >= 4'(STAGES_MIN) && job_regs.stages <= 4'(STAGES_MAX) &&

@@ -27,6 +27,7 @@ module dwk_acq_peak
   localparam int HALF_W = POWER_W / 2;
   localparam int COMPARE_W = PRODUCT_W / 2;
   localparam int LOWER_W = THRESHOLD_W;
+  localparam int THRESHOLD_FRACTION_W = 8;
 
   typedef enum logic [2:0] {
     PEAK_COLLECT,
@@ -104,7 +105,7 @@ module dwk_acq_peak
     low_sum,
     product[LOWER_W-1:1]
   };
-  assign scaled_main = PRODUCT_W'({main_power, 8'h00});
+  assign scaled_main = PRODUCT_W'({main_power, THRESHOLD_FRACTION_W'(0)});
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

@@ -41,6 +41,7 @@ module dwk_acq_seq
   localparam logic [SNAP_COUNT_W-1:0] LAST_LOAD = SNAP_COUNT_W'(PASS_HYPS - 1);
   localparam int STAGES = 5;
   localparam int PHASE_HALF = FREQ_W / 2;
+  localparam int TABLE_INDEX_W = 6;
 
   typedef enum logic [2:0] {
     SEQ_IDLE,
@@ -273,7 +274,7 @@ module dwk_acq_seq
   // ===========================================================================
   acq_op_t                         stage_op    [1:STAGES];
   acq_tag_t                        stage_tag   [1:STAGES];
-  logic        [              5:0] phase_index;
+  logic        [TABLE_INDEX_W-1:0] phase_index;
   logic        [              2:0] lane;
   logic signed [     SAMPLE_W-1:0] sample_i;
   logic signed [     SAMPLE_W-1:0] sample_q;
@@ -307,7 +308,7 @@ module dwk_acq_seq
 
   always_ff @(posedge clk) begin
     lane        <= index[2:0];
-    phase_index <= theta_high[PHASE_HALF-1-:6];
+    phase_index <= theta_high[PHASE_HALF-1-:TABLE_INDEX_W];
     sample_i    <= {lane_code[DEC_CODE_W-1:0], 1'b1};
     sample_q    <= {lane_code[SAMPLE_CODE_W-1:DEC_CODE_W], 1'b1};
   end
