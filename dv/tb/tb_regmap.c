@@ -389,9 +389,15 @@ static void check_time(void)
 #define WEIGHT_FIELDS                                                                       \
     (DWK_WEIGHTS_PILOT_W0_MASK | DWK_WEIGHTS_PILOT_W1_MASK | DWK_WEIGHTS_PILOT_W6_MASK |    \
      DWK_WEIGHTS_DATA_W0_MASK | DWK_WEIGHTS_DATA_W1_MASK | DWK_WEIGHTS_DATA_W6_MASK)
+#ifdef DWK_LOOP_DLL_SCALE_MASK
+#define LOOP_SCALES                                                                         \
+    (DWK_LOOP_DLL_SCALE_MASK | DWK_LOOP_PLL_SCALE_MASK | DWK_LOOP_FLL_SCALE_MASK)
+#else
+#define LOOP_SCALES 0u
+#endif
 #define LOOP_FIELDS                                                                         \
     (DWK_LOOP_CARRIER_OPEN | DWK_LOOP_CODE_OPEN | DWK_LOOP_COSTAS |                         \
-     DWK_LOOP_LOCK_SHIFT_MASK | DWK_LOOP_JUMP_COUNT_MASK)
+     DWK_LOOP_LOCK_SHIFT_MASK | DWK_LOOP_JUMP_COUNT_MASK | LOOP_SCALES)
 
 static const struct reg staging[] = {
     {"P_CODE", DWK_P_CODE, RW, 0, ALL_ONES, CODE_FIELDS},
@@ -662,7 +668,8 @@ static void check_acq(void)
     check_list(list, sizeof list / sizeof list[0], base, FORWARDED);
 
     /* Commands: full strobes, a POP with no result and an invalid PUSH are refused */
-    expect_read("ACQ_CMD", cmd, 0, ALL_ONES, 0, FORWARDED);
+    /* A read of a write-only register other than COMMIT has no specified value */
+    expect_read("ACQ_CMD", cmd, 0, 0, 0, FORWARDED);
     expect_write("ACQ_CMD", cmd, DWK_ACQ_CMD_ABORT, 0x1, 1, FORWARDED);
     expect_write("ACQ_CMD", cmd, DWK_ACQ_CMD_ABORT, 0xF, 0, FORWARDED);
     expect_write("ACQ_CMD", cmd, DWK_ACQ_CMD_POP, 0xF, 1, FORWARDED);
@@ -757,7 +764,7 @@ static void check_code(void)
                     0, FORWARDED);
         expect_write("CODE_STATUS", control + DWK_CODE_STATUS, ALL_ONES, 0xF, 1, FORWARDED);
         check_list(list, sizeof list / sizeof list[0], control, FORWARDED);
-        expect_read("CODE_CLEAR", control + DWK_CODE_CLEAR, 0, ALL_ONES, 0, FORWARDED);
+        expect_read("CODE_CLEAR", control + DWK_CODE_CLEAR, 0, 0, 0, FORWARDED);
         expect_write("CODE_CLEAR", control + DWK_CODE_CLEAR,
                      DWK_CODE_CLEAR_SINGLE | DWK_CODE_CLEAR_DOUBLE | DWK_CODE_CLEAR_UNDERRUN, 0xF,
                      0, FORWARDED);
