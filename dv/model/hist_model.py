@@ -139,6 +139,8 @@ class Histograms:
 #   X n                    n idle cycles
 #   Z n addr value         reset for n cycles, then a read in the first cycle after it
 #   Q level                irq output
+#   T n offset addr data   drive n samples and complete a write offset cycles
+#                          after the edge of the last tick
 
 # Cycles from the last tick before a read, enough for a copy to land
 SETTLE = 8
@@ -163,6 +165,22 @@ class Script:
         if not error:
             self.model.write(address, data, strobes)
         self.lines.append(f"W {address:05x} {data & MASK32:08x} {strobes:x} {error}")
+
+    def timed_write(self, count, offset, address, data):
+        """A write completing offset cycles from the tick of the count-th sample.
+
+        PREADY is high in the cycle before the completing edge. A tick in that
+        cycle still belongs to the window before the write, and a tick at the
+        completing edge itself comes after the write.
+        """
+        before = count if offset >= 1 else count - 1
+        for index in range(self.next, self.next + before):
+            self.model.tick(self.i_codes[:, index], self.q_codes[:, index])
+        self.model.write(address, data)
+        for index in range(self.next + before, self.next + count):
+            self.model.tick(self.i_codes[:, index], self.q_codes[:, index])
+        self.next += count
+        self.lines.append(f"T {count} {offset} {address:05x} {data & MASK32:08x}")
 
     def read(self, address, value=None, mask=MASK32, error=0):
         if value is None:

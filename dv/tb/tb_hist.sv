@@ -137,6 +137,8 @@ module tb_hist;
   // APB
   // ===========================================================================
 
+  int unsigned last_waits = 0;
+
   task automatic apb(input bit write, input logic [ADDR_W-1:0] address, input logic [31:0] data,
                      input logic [3:0] strobes, output logic [31:0] value, output logic error);
     int unsigned waits = 0;
@@ -162,6 +164,7 @@ module tb_hist;
     if (waits > FORWARD_LIMIT) begin
       fail($sformatf("transfer to %05x took %0d wait states", address, waits));
     end
+    last_waits = waits;
     value = seen_data;
     error = seen_error;
     psel = 1'b0;
@@ -192,6 +195,45 @@ module tb_hist;
            value,
            error,
            expected
+           ));
+    end
+  endtask
+
+  // A write that completes at the edge of tick n shifted by offset cycles, while
+  // the strobes run on. The wait states are taken from a read of the same block.
+  task automatic timed_write(input int count, input int offset, input logic [ADDR_W-1:0] address,
+                             input logic [31:0] data);
+    logic [31:0] value;
+    logic error;
+    longint unsigned tick_edge;
+    longint unsigned setup_edge;
+    longint unsigned done_edge;
+    apb(1'b0, address, '0, 4'h0, value, error);
+    tick_edge  = cycle + 1 + 3 * (count - 1);
+    setup_edge = tick_edge + longint'(offset) - 2 - last_waits;
+    if (setup_edge <= cycle) begin
+      $fatal(1, "script line %0d: a timed write needs more samples before it", line_number);
+    end
+    fork
+      drive_samples(count);
+      begin
+        while (cycle < setup_edge) begin
+          step();
+        end
+        apb(1'b1, address, data, 4'hF, value, error);
+        done_edge = cycle;
+        if (error) begin
+          fail($sformatf("timed write to %05x got PSLVERR", address));
+        end
+      end
+    join
+    if (done_edge != tick_edge + longint'(offset)) begin
+      fail($sformatf(
+           "timed write completed at edge %0d, aimed at %0d (tick %0d, offset %0d)",
+           done_edge,
+           tick_edge + longint'(offset),
+           tick_edge,
+           offset
            ));
     end
   endtask
@@ -271,6 +313,10 @@ module tb_hist;
                  expect_error
                  ));
           end
+        end
+        "T": begin
+          void'($sscanf(line, "%s %d %d %h %h", operation, count, expect_error, address, data));
+          timed_write(count, expect_error, address[ADDR_W-1:0], data);
         end
         "X": begin
           void'($sscanf(line, "%s %d", operation, count));

@@ -89,6 +89,15 @@ def build(num_bands, generator):
     script.samples(180)
     script.check_all()
 
+    # Writes that complete around the tick that ends a window, with the strobes
+    # running: offset 1 puts that tick in the cycle with PREADY high
+    script.clear_ready()
+    for offset in (1, 0, 2, -1):
+        script.samples(50 - script.model.position)
+        script.timed_write(130, offset, hist.HIST_WINDOW, 180)
+        script.check_all()
+        script.clear_ready()
+
     # ENABLE cleared in mid-window: no copy, the last one stays
     script.clear_ready()
     script.samples(90)
