@@ -52,14 +52,16 @@ module dwk_acq_capture
   // ===========================================================================
 
   // Decimator outputs come at least 20 cycles apart, so the 64-bit compare
-  // with the start count gets a cycle of its own.
+  // with the start count gets a cycle of its own. An output compared in the
+  // start cycle met the last job's count, so it is dropped. It belongs to a
+  // pair that began before the start anyway.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       input_valid  <= 1'b0;
       sample_valid <= 1'b0;
     end else begin
       input_valid  <= dec_valid;
-      sample_valid <= input_valid;
+      sample_valid <= input_valid && !start;
     end
   end
 

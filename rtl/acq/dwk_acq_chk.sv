@@ -29,6 +29,9 @@ module dwk_acq_chk #(
 
     // Capture, fill and search
     input logic                 capture_active,
+    input logic                 capture_begin,
+    input logic [         63:0] capture_t_first,
+    input logic [         63:0] capture_t_start,
     input logic                 capture_en,
     input logic                 snap_read_en,
     input logic                 fill_en,
@@ -149,6 +152,11 @@ module dwk_acq_chk #(
   a_replica_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_en && feed_en))
   else $error("replica buffer written and read in one cycle");
+
+  a_capture_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_begin |-> capture_t_first > capture_t_start)
+  else $error("capture from a pair that began before the job");
 
   a_search_after_capture :
   assert property (@(posedge clk) disable iff (!rst_n) search_start |-> !capture_active)
