@@ -513,9 +513,11 @@ module tb_acq_smoke;
   int full_pulses = 0;
 
   int flush_cycles = 0;
+  int start_races = 0;
 
   always @(posedge clk) begin
     if (u_dut.u_fill.state == u_dut.u_fill.FILL_FLUSH) flush_cycles++;
+    if (u_dut.u_capture.start && u_dut.u_capture.input_valid) start_races++;
     if (acq_done) done_pulses++;
     if (acq_queue_full) full_pulses++;
   end
@@ -745,6 +747,19 @@ module tb_acq_smoke;
     write_reg(ACQ_CMD, 32'h6);
     check_reg(ACQ_STATUS, 32'h000);
 
+    // Pushes at every phase of the decimator pair, each aborted once the
+    // capture runs. One of them starts while an output is in flight.
+    for (int phase = 0; phase < 15; phase++) begin
+      job.tag   = 40 + phase;
+      job.reuse = 1'b0;
+      write_job(job);
+      while (t_now % 15 != phase) @(posedge clk);
+      write_reg(ACQ_CMD, 32'h1);
+      repeat (60) @(posedge clk);
+      write_reg(ACQ_CMD, 32'h6);
+    end
+    if (start_races == 0) fail("no job started with a decimator output in flight");
+
     // Every hypothesis of a 4,092-chip BOC(1,1) code in one bin
     job = '{
         memory: 0,
@@ -796,7 +811,7 @@ module tb_acq_smoke;
     check_reg(ACQ_STATUS, 32'h200);
 
     if (flush_cycles == 0) fail("no abort during a memory fill");
-    if (done_pulses != 17 || full_pulses != 1) begin
+    if (done_pulses != 32 || full_pulses != 1) begin
       fail($sformatf("%0d ACQ_DONE and %0d ACQ_QUEUE_FULL pulses", done_pulses, full_pulses));
     end
     if (errors == 0) begin
