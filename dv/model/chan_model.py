@@ -6,6 +6,8 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
+from dv.model import secded
+
 # ------------------------------------------------------------------------------
 # Constants
 # ------------------------------------------------------------------------------
@@ -62,6 +64,32 @@ BAND_CHANNEL = 0x800
 BAND_DUMP = 0x1000
 CHANNEL_STRIDE = 0x40
 DUMP_STRIDE = 0x80
+
+# Code SRAM
+ADDR_CODE_CTRL = 0x04000
+CODE_CTRL_STRIDE = 0x100
+ADDR_CODE_RAM = 0x40000
+CODE_RAM_STRIDE = 0x8000
+CODE_STATUS = 0x00
+CODE_SCRUB = 0x04
+CODE_SCRUB_ADDR = 0x08
+CODE_ECC_SINGLE = 0x0C
+CODE_ECC_SINGLE_ADDR = 0x10
+CODE_ECC_DOUBLE = 0x14
+CODE_ECC_DOUBLE_ADDR = 0x18
+CODE_UNDERRUN = 0x1C
+CODE_CLEAR = 0x20
+CODE_WORDS = 4096
+CODE_WORD_CHIPS = 64
+CODE_MEMORY_MAX = 10230
+IRQ_ECC_SINGLE = 18
+IRQ_ECC_DOUBLE = 19
+IRQ_CODE_UNDERRUN = 20
+
+# READY rises 4,096 cycles after reset ends, and the first tick comes one to
+# four cycles after reset
+CLEAR_SAMPLES = 1366
+CLEAR_MARGIN = 4
 
 # ------------------------------------------------------------------------------
 # Fixed tables
@@ -140,7 +168,14 @@ class Generator:
     sec_start: int = 0
     sec_bits: int = 0
 
+    # Chips of a memory code as the generator reads them from the code SRAM
+    image: object = field(default=None, compare=False, repr=False)
+
     def chips(self):
+        if self.memory:
+            if self.image is None:
+                raise AssertionError("memory code without a code SRAM image")
+            return self.image
         key = (self.stages, self.length, self.taps1, self.taps2, self.init1, self.init2)
         if key not in _CHIP_CACHE:
             _CHIP_CACHE[key] = (register_bits(self.taps1, self.init1, self.stages, self.length)
@@ -173,11 +208,15 @@ class Generator:
 
     def valid(self):
         n = self.stages
-        ok = 10 <= n <= 14 and 1 <= self.length <= 16383 and not self.memory
-        for taps in (self.taps1, self.taps2):
-            ok = ok and (taps >> (n - 1)) == 1
-        for init in (self.init1, self.init2):
-            ok = ok and (init >> n) == 0
+        if self.memory:
+            words = -(-self.length // CODE_WORD_CHIPS)
+            ok = 1 <= self.length <= CODE_MEMORY_MAX and self.base + words <= CODE_WORDS
+        else:
+            ok = 10 <= n <= 14 and 1 <= self.length <= 16383
+            for taps in (self.taps1, self.taps2):
+                ok = ok and (taps >> (n - 1)) == 1
+            for init in (self.init1, self.init2):
+                ok = ok and (init >> n) == 0
         ok = ok and self.sec_length <= 100
         if self.sec_length:
             ok = ok and self.sec_start < self.sec_length
@@ -189,6 +228,56 @@ def gold_generator(code, sec_length=0, sec_start=0, sec_bits=0):
     return Generator(stages=code.stages, length=code.length, taps1=code.taps1,
                      taps2=code.taps2, init1=code.init1, init2=code.init2,
                      sec_length=sec_length, sec_start=sec_start, sec_bits=sec_bits)
+
+
+def image_chips(words, base, length):
+    """Chips 0 to length-1 of a memory code held in a list of 64-bit words."""
+    count = -(-length // CODE_WORD_CHIPS)
+    packed = np.array(words[base:base + count], dtype=np.uint64)
+    bits = (packed[:, None] >> np.arange(CODE_WORD_CHIPS, dtype=np.uint64)) & np.uint64(1)
+    return bits.astype(np.uint8).reshape(-1)[:length]
+
+
+def chip_words(chips):
+    """64-bit words that hold chips from bit 0 of the first word, the last word zero-filled."""
+    chips = np.asarray(chips, dtype=np.uint8)
+    words = []
+    for first in range(0, len(chips), CODE_WORD_CHIPS):
+        word = 0
+        for bit, chip in enumerate(chips[first:first + CODE_WORD_CHIPS].tolist()):
+            word |= int(chip) << bit
+        words.append(word)
+    return words
+
+
+# ------------------------------------------------------------------------------
+# Code SRAM
+# ------------------------------------------------------------------------------
+
+class CodeMemory:
+    """Stored data and check bits of one band, and the held low half of a word write."""
+
+    def __init__(self):
+        self.data = [0] * CODE_WORDS
+        self.check = [secded.encode(0)] * CODE_WORDS
+        self.low = 0
+        self.scrub = 0
+
+    def write(self, word, data):
+        self.data[word] = data
+        self.check[word] = secded.encode(data)
+
+    def flip(self, word, mask):
+        """XOR of the stored 72 bits: data in bits 63:0, check bits in 71:64."""
+        self.data[word] ^= mask & ((1 << 64) - 1)
+        self.check[word] ^= mask >> 64
+
+    def delivered(self, word):
+        """Data as a read delivers it: corrected for a single error, as read for a double."""
+        return secded.decode(self.data[word], self.check[word])[0]
+
+    def image(self):
+        return [self.delivered(word) for word in range(CODE_WORDS)]
 
 
 # ------------------------------------------------------------------------------
@@ -894,6 +983,7 @@ class Block:
         self.irq_clears = []
         self.lock_loss_clears = [[] for _ in range(num_bands)]
         self.time = 0
+        self.code = [CodeMemory() for _ in range(num_bands)]
 
     def add_latch(self, time):
         """A further epoch sample. Integrations not yet finished are taken again."""
@@ -914,7 +1004,7 @@ class Block:
         if self.commit_pending[band] is not None:
             return False
         channel, mode = value & 0xF, (value >> 8) & 0x3
-        config = ChannelConfig.from_words(self.staging[band])
+        config = self.with_images(band, ChannelConfig.from_words(self.staging[band]))
         commit = Commit(band, channel, mode, config, time)
         commit.checks = config.failed_checks(channel, mode)
         self.commits.append(commit)
@@ -948,17 +1038,72 @@ class Block:
         if commit.result == START_LATE:
             self.irq_events.append((commit.applied, IRQ_START_LATE))
 
+    # Memory codes take the code SRAM as it stands when the commit is written
+    def with_images(self, band, config):
+        def attach(generator):
+            if not generator.memory or not generator.valid():
+                return generator
+            chips = image_chips(self.code[band].image(), generator.base, generator.length)
+            return replace(generator, image=chips)
+        return replace(config, pilot=attach(config.pilot), data=attach(config.data))
+
+    def code_ready(self, time):
+        """Whether the clear after reset has ended at time. Raises near its end."""
+        if CLEAR_SAMPLES - CLEAR_MARGIN <= time + self.slack and time <= CLEAR_SAMPLES + CLEAR_MARGIN:
+            raise Ambiguous(f"code SRAM access at {time} meets the end of the clear")
+        return time > CLEAR_SAMPLES
+
     # Decoding
     def decode(self, address):
         if address >= ADDR_BAND and address < ADDR_BAND + self.num_bands * BAND_STRIDE:
             band = (address - ADDR_BAND) // BAND_STRIDE
             return "band", band, (address - ADDR_BAND) % BAND_STRIDE
+        if ADDR_CODE_RAM <= address < ADDR_CODE_RAM + self.num_bands * CODE_RAM_STRIDE:
+            band = (address - ADDR_CODE_RAM) // CODE_RAM_STRIDE
+            return "code_ram", band, (address - ADDR_CODE_RAM) % CODE_RAM_STRIDE
+        if ADDR_CODE_CTRL <= address < ADDR_CODE_CTRL + self.num_bands * CODE_CTRL_STRIDE:
+            band = (address - ADDR_CODE_CTRL) // CODE_CTRL_STRIDE
+            return "code_ctrl", band, (address - ADDR_CODE_CTRL) % CODE_CTRL_STRIDE
         return "other", None, address
 
-    def write(self, time, address, value):
-        """True when the write is accepted."""
+    def code_write(self, time, kind, band, offset, value, strobe):
+        memory = self.code[band]
+        if kind == "code_ctrl":
+            if offset == CODE_SCRUB:
+                bytes_taken = sum(0xFF << (8 * index) for index in range(4)
+                                  if (strobe >> index) & 1)
+                memory.scrub = ((memory.scrub & ~bytes_taken)
+                                | (value & bytes_taken)) & 0xFFFFFF
+            return offset in (CODE_SCRUB, CODE_CLEAR)
+        if strobe != 0xF or not self.code_ready(time):
+            return False
+        if offset % 8 == 0:
+            memory.low = value
+        else:
+            memory.write(offset // 8, (value << 32) | memory.low)
+        return True
+
+    def code_read(self, time, kind, band, offset):
+        memory = self.code[band]
+        if kind == "code_ctrl":
+            if offset == CODE_STATUS:
+                return int(self.code_ready(time)), 1
+            if offset == CODE_SCRUB:
+                return memory.scrub, MASK32
+            return None
+        if not self.code_ready(time):
+            return None
+        data = memory.delivered(offset // 8)
+        return (data >> (32 * ((offset >> 2) & 1))) & MASK32, MASK32
+
+    def write(self, time, address, value, strobe=0xF):
+        """True when the write is accepted. Byte strobes are modeled on the code SRAM only."""
         self.advance_all(time)
         kind, band, offset = self.decode(address)
+        if kind in ("code_ram", "code_ctrl"):
+            return self.code_write(time, kind, band, offset, value, strobe)
+        if strobe != 0xF:
+            raise AssertionError(f"strobes {strobe:x} to {address:#x} are not modeled")
         if kind != "band":
             if address == 0x020:
                 self.irq_write(time, value)
@@ -1033,6 +1178,8 @@ class Block:
         """
         self.advance_all(time)
         kind, band, offset = self.decode(address)
+        if kind in ("code_ram", "code_ctrl"):
+            return self.code_read(time, kind, band, offset)
         if kind != "band":
             if address == 0x020:
                 for band in range(self.num_bands):

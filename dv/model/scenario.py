@@ -18,6 +18,7 @@ import numpy as np
 from dv.model import chan_model as model
 from dv.model import giove
 from dv.model import lfsr
+from dv.model import secded
 from dv.model import signal as stimulus
 
 # ------------------------------------------------------------------------------
@@ -38,6 +39,16 @@ OP_POLL = 4
 OP_READ_AFTER_RESET = 5
 OP_READ_UNTIL_RESET = 6
 OP_IRQ = 7
+OP_WRITE_PARTIAL = 8
+
+# Code SRAM backdoor operations (dv/tb/tb_code_checks.sv reads the same numbers)
+BACKDOOR_FLIP = 1
+BACKDOOR_PEEK = 2
+BACKDOOR_CHECK = 3
+BACKDOOR_INJECT = 4
+BACKDOOR_INJECT_STOP = 5
+BACKDOOR_WATCH = 6
+WORD_MASK = (1 << 72) - 1
 
 # Strobe script events
 STROBE_GAP = 1
@@ -69,6 +80,14 @@ def band_address(band, offset):
 
 def channel_address(band, channel, offset):
     return band_address(band, model.BAND_CHANNEL + channel * model.CHANNEL_STRIDE + offset)
+
+
+def code_control(band, offset):
+    return model.ADDR_CODE_CTRL + band * model.CODE_CTRL_STRIDE + offset
+
+
+def code_word_address(band, word, high=False):
+    return model.ADDR_CODE_RAM + band * model.CODE_RAM_STRIDE + 8 * word + 4 * int(high)
 
 
 def doppler_word(hertz):
@@ -127,6 +146,7 @@ class Scenario:
         self.epochs = []
         self.next_epoch = None
         self.time = 0
+        self.backdoor = []
 
     def new_block(self, first):
         levels = [(i[first:], q[first:]) for i, q in self.levels]
@@ -178,6 +198,75 @@ class Scenario:
 
     def read_error(self, time, address):
         self.command(time, OP_READ_ERROR, address, 0, 0)
+
+    def write_partial(self, time, address, data, strobe, expect_ok=None):
+        """A write with byte strobes other than 0xF, refused with PSLVERR or taken."""
+        accepted = self.block.write(time, address, data & model.MASK32, strobe)
+        if expect_ok is not None and expect_ok != accepted:
+            raise AssertionError(f"write of {address:#x} at {time} with strobes {strobe:x}: "
+                                 f"the model {'accepts' if accepted else 'refuses'} it")
+        self.command(time, OP_WRITE_PARTIAL, address, data, strobe | (int(accepted) << 4))
+        return accepted
+
+    # Code SRAM
+    def wait_code_ready(self, time, band):
+        self.poll(time, code_control(band, model.CODE_STATUS), 1, 1)
+        self.block.code_ready(time + self.slack)
+
+    def write_code_word(self, time, band, word, data):
+        self.write(time, code_word_address(band, word), data & model.MASK32, expect_ok=True)
+        self.write(time + 1, code_word_address(band, word, True), data >> 32, expect_ok=True)
+
+    def load_code(self, time, band, base, chips, spacing=4):
+        """Writes a memory code word by word, one APB write every spacing / 2 samples."""
+        for index, data in enumerate(model.chip_words(chips)):
+            self.write(time, code_word_address(band, base + index), data & model.MASK32,
+                       expect_ok=True)
+            self.write(time + spacing // 2, code_word_address(band, base + index, True),
+                       data >> 32, expect_ok=True)
+            time += spacing
+        return time
+
+    def read_code_word(self, time, band, word):
+        self.read(time, code_word_address(band, word))
+        self.read(time + 1, code_word_address(band, word, True))
+        return time + 2
+
+    def backdoor_op(self, time, operation, band, word, value=0, mask=0):
+        self.backdoor.append((self.segment, time, operation, band, word, value, mask))
+
+    def flip(self, time, band, word, bits):
+        """Backdoor XOR of stored bits (check bits are 64 to 71) before sample time."""
+        mask = sum(1 << bit for bit in bits)
+        self.block.advance_all(max(time, self.block.time))
+        self.block.code[band].flip(word, mask)
+        self.backdoor_op(time, BACKDOOR_FLIP, band, word, mask, WORD_MASK)
+
+    def peek(self, time, band, word, expected=None):
+        """Backdoor compare of the stored 72 bits, by default a clean word of the model's data."""
+        if expected is None:
+            expected = secded.word(self.block.code[band].delivered(word))
+        self.backdoor_op(time, BACKDOOR_PEEK, band, word, expected, WORD_MASK)
+
+    def check_words(self, time, band, first, last):
+        """Every word from first to last clean, holding what APB last wrote there."""
+        self.backdoor_op(time, BACKDOOR_CHECK, band, first, last, 0)
+
+    def inject(self, time, band, first, last):
+        """Keeps one flipped data bit in every word of the range that is found clean."""
+        self.backdoor_op(time, BACKDOOR_INJECT, band, first, last)
+
+    def watch(self, time, band, first, last, spacing=0, meet=False, from_write=False):
+        """Words first to last, each holding an error, repaired in order and spacing
+        cycles apart when it is given. With meet, at least one repair comes later
+        than spacing, after a scrub read that waited for a generator. With
+        from_write, the scrubber started from word 0 at the last CODE_SCRUB write
+        with an interval of spacing, and the first repair is timed from it."""
+        flags = (int(meet) << 31) | (int(from_write) << 30)
+        self.backdoor_op(time, BACKDOOR_WATCH, band, first, last, spacing | flags)
+
+    def inject_stop(self, time, band):
+        self.backdoor_op(time, BACKDOOR_INJECT_STOP, band, 0)
 
     def poll(self, time, address, expected, mask):
         self.command(time, OP_POLL, address, expected, mask)
@@ -352,6 +441,10 @@ class Scenario:
         (folder / "strobes.txt").write_text("".join(
             f"{seg} {time} {kind} {value}\n" for seg, time, kind, value in self.strobes))
         (folder / "dumps.txt").write_text("\n".join(self.dump_lines) + "\nE\n")
+        (folder / "backdoor.txt").write_text("".join(
+            f"{seg} {time} {op} {band} {word:x} {value:x} {mask:x}\n"
+            for seg, time, op, band, word, value, mask in sorted(self.backdoor))
+            + "-1 0 0 0 0 0 0\n")
 
 
 # ------------------------------------------------------------------------------
@@ -444,6 +537,89 @@ def variant(name, init2):
 
 def code_record(code):
     return giove.code(code) if isinstance(code, str) else code
+
+
+def random_code(name, length, seed):
+    """A code record of random chips, for a memory code. Its Gold fields are unused."""
+    chips = np.random.default_rng(seed).integers(0, 2, length).astype(np.uint8)
+    base = giove.code("e5aq")
+    return giove.Code(name=name, taps1=base.taps1, init1=base.init1, taps2=base.taps2,
+                      init2=base.init2, stages=base.stages, length=length, chips=chips)
+
+
+def from_memory(track, pilot_base, data_base):
+    """The track with both codes read from the code SRAM at the given base words."""
+    config = track.config
+    config = replace(config, pilot=replace(config.pilot, memory=1, base=pilot_base),
+                     data=replace(config.data, memory=1, base=data_base))
+    return Track(track.satellite, config)
+
+
+def code_words_needed(length):
+    return -(-length // model.CODE_WORD_CHIPS)
+
+
+def chip_times(channel, chips):
+    """Samples at which the prompt of a channel running since its start reaches chips."""
+    config = channel.config
+    period = config.epochs * config.reference().length
+    times = [config.start] + channel.boundaries
+    counts = np.arange(len(times)) * period
+    chips = np.asarray(chips, dtype=np.float64)
+    if chips.size and chips.max() > counts[-1]:
+        raise AssertionError(f"chip {chips.max()} lies past the channel's last boundary")
+    return np.interp(chips, counts, times)
+
+
+def fetch_windows(channel, generator, word, until, pad=40):
+    """Sample ranges in which a generator fetches word, from its start up to sample until.
+
+    Word j of a code (j from 2 on) is fetched once per code period, between the
+    generator entering word j - 1 and its need of word j. The generator runs two
+    chips ahead of the prompt, and pad covers that and the wait for the arbiter.
+    """
+    index = word - generator.base
+    if not 2 <= index < code_words_needed(generator.length):
+        raise AssertionError(f"word {word} is not a steady word of its code")
+    chip_samples = 3 if channel.config.base_rate > (1 << 30) else 30
+    first = model.CODE_WORD_CHIPS * (index - 1)
+    known = len(channel.boundaries) * channel.config.epochs * channel.config.reference().length
+    windows = []
+    period = 0
+    while True:
+        begin = period * generator.length + first
+        if begin + model.CODE_WORD_CHIPS > known:
+            if channel.boundaries and channel.boundaries[-1] >= until:
+                break
+            raise AssertionError(f"advance the channel past {until} first")
+        times = chip_times(channel, [begin - 2, begin + model.CODE_WORD_CHIPS])
+        if times[0] > until:
+            break
+        windows.append((times[0] - pad - 4 * chip_samples, times[1] + pad))
+        period += 1
+    return windows
+
+
+def count_before(windows, time, slack):
+    """Windows over before time. Raises when one may still be open while a read runs."""
+    count = 0
+    for begin, end in windows:
+        if end < time:
+            count += 1
+        elif begin <= time + slack:
+            raise model.Ambiguous(f"a fetch window {begin:.0f} to {end:.0f} meets the read "
+                                  f"at {time}")
+    return count
+
+
+def quiet_read_time(windows, time, slack):
+    """First sample from time on at which a read meets no fetch window."""
+    while True:
+        try:
+            count_before(windows, time, slack)
+            return time
+        except model.Ambiguous:
+            time += 50
 
 
 def track(pilot, data, start, doppler, band="e5a", epochs=1, code_offset=0.0,

@@ -29,6 +29,7 @@ module tb_top;
   localparam int OP_READ_AFTER_RESET = 5;
   localparam int OP_READ_UNTIL_RESET = 6;
   localparam int OP_IRQ = 7;
+  localparam int OP_WRITE_PARTIAL = 8;
 
   // Strobe script events
   localparam int STROBE_GAP = 1;
@@ -271,6 +272,9 @@ module tb_top;
   // APB driver
   // ===========================================================================
 
+  // Byte strobes of writes, other than 0xF only for OP_WRITE_PARTIAL
+  logic [3:0] write_strobe = 4'hF;
+
   // Returns 0 on completion, 1 when a reset ended the transfer
   task automatic apb(input bit write, input logic [APB_ADDR_W-1:0] address,
                      input logic [31:0] data, output logic [31:0] read_data,
@@ -285,7 +289,7 @@ module tb_top;
     pwrite <= write;
     paddr <= address;
     pwdata <= write ? data : $urandom;
-    pstrb <= write ? 4'hF : 4'h0;
+    pstrb <= write ? write_strobe : 4'h0;
     pprot <= 3'($urandom_range(7));
     @(posedge clk);
     penable <= 1'b1;
@@ -528,6 +532,16 @@ module tb_top;
             break;
           end
           service_dumps(aborted);
+        end
+      end
+      OP_WRITE_PARTIAL: begin
+        // Mask bits 3:0 are the strobes, and bit 4 set expects the write to be taken
+        write_strobe = command_mask[3:0];
+        apb_write(command_address[APB_ADDR_W-1:0], command_data, error, aborted);
+        write_strobe = 4'hF;
+        if (!aborted && error == command_mask[4]) begin
+          fail($sformatf("write %08x to %s with strobes %x: PSLVERR %0d", command_data, where,
+                         command_mask[3:0], error));
         end
       end
       OP_IRQ: begin

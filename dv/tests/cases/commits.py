@@ -75,7 +75,7 @@ def build(num_bands):
         (replace(good, pilot=replace(l1b, init2=l1b.init2 | 0x2000), ref_data=1), 1 << 0),
         (replace(good, pilot=replace(good.pilot, sec_length=101, sec_start=3)), 1 << 0),
         (replace(good, pilot=replace(good.pilot, sec_length=20, sec_start=20)), 1 << 0),
-        (replace(good, pilot=replace(good.pilot, memory=1)), 1 << 0),
+        (replace(good, pilot=replace(good.pilot, memory=1, base=4000)), 1 << 0),
         (replace(good, data=replace(good.data, stages=15)), 1 << 1),
         (replace(good, data=replace(good.data, taps2=0x1000)), 1 << 1),
         (replace(good, early=0), 1 << 2),

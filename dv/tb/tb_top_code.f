@@ -1,0 +1,2 @@
+dv/tb/tb_code_checks.sv
+dv/tb/tb_top_code.sv
