@@ -523,6 +523,9 @@ class Script:
     def pop(self, error=False):
         self.write(ACQ_CMD, CMD_POP, error)
 
+    def recover(self):
+        self.line("recover")
+
     def wait_done(self, cycles):
         self.line(f"wait_done {cycles}")
 
@@ -531,6 +534,11 @@ class Script:
 
     def snap_t0(self, band, offset):
         self.line(f"snap_t0 {band} {offset}")
+
+    def race(self, name, first, last, candidates):
+        """ABORT from first to last cycles after the end measured as lap name."""
+        self.candidates(candidates)
+        self.line(f"race {name} {first} {last} {len(candidates)}")
 
     def mark(self, name):
         self.line(f"mark {name}")
@@ -543,6 +551,10 @@ class Script:
 
     def result(self, label, candidates):
         """candidates: (band, t0 offset or -1, expected Result, status mask, exact, truth)."""
+        self.candidates(candidates)
+        self.line(f"result {label} {len(candidates)}")
+
+    def candidates(self, candidates):
         for number, entry in enumerate(candidates):
             band, offset, expected, mask, exact, truth = entry
             kind, seed, two_length, hyp_milli, bin_milli = truth or (TRUTH_NONE, 0, 1, 0, 0)
@@ -550,7 +562,6 @@ class Script:
                       f"{mask & MASK32:08x} {expected.main} {expected.second} "
                       f"{expected.hyp_word:08x} {expected.second_hyp:08x} {int(exact)} "
                       f"{kind} {seed} {two_length} {hyp_milli} {bin_milli}")
-        self.line(f"result {label} {len(candidates)}")
 
     def summary(self, kind, allowed):
         self.line(f"summary {kind} {allowed}")

@@ -266,6 +266,47 @@ def results(bench, num_bands):
     bench.events()
 
 
+    script.comment("an ABORTED result that finds the result queue full is dropped")
+    for job in jobs[:4]:
+        bench.write_job(job)
+        script.push()
+    script.poll(am.ACQ_STATUS, status(results=4, snap_valid=True), STATUS_FIELDS,
+                5 * am.job_cycles(jobs[0], False))
+    bench.done += 4
+    long_job = bench.job(reuse=True, bins=4, count=1024, tag=0x20)
+    bench.write_job(long_job)
+    script.push()
+    script.idle(100_000)
+    script.read(am.ACQ_STATUS, status(results=4, busy=True, snap_valid=True))
+    script.abort()
+    script.idle(200)
+    script.read(am.ACQ_STATUS, status(results=4, snap_valid=True))
+    bench.events()
+    for index in range(4):
+        bench.expect_reuse(f"kept{index}", jobs[index])
+        script.pop()
+    script.read(am.ACQ_STATUS, status(snap_valid=True))
+    bench.events()
+
+
+def race(bench, num_bands):
+    """ABORT in every cycle around the end of a job gives exactly one result."""
+    script = bench.script
+    bench.capture("capture", bench.job(tag=1), bench.trial(0))
+    job = bench.job(reuse=True, tag=0x50)
+    bench.write_job(job)
+    script.push()
+    script.mark("short")
+    bench.done += 1
+    script.wait_done(am.job_cycles(job, capture=False))
+    script.lap("short")
+    bench.expect_reuse("short", job)
+    script.pop()
+    script.race("short", -30, 3, [(0, am.CAPTURE_OFFSET, bench.reuse_result(job), ALL, True, None),
+                                  (0, am.ZERO_T0, am.aborted(job), ALL, True, None)])
+    script.read(am.ACQ_STATUS, status(snap_valid=True))
+
+
 # ------------------------------------------------------------------------------
 # Abort during the capture, the fill and the search
 # ------------------------------------------------------------------------------
@@ -424,7 +465,8 @@ def reset(bench, num_bands):
     bench.events()
 
 
-PARTS = {"queue": queue, "results": results, "abort": abort, "reuse": reuse, "reset": reset}
+PARTS = {"queue": queue, "results": results, "race": race, "abort": abort, "reuse": reuse,
+         "reset": reset}
 
 
 def build(script, options):

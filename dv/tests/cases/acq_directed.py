@@ -30,36 +30,41 @@ def model_of(job, trial, chips, split=True):
     return am.powers(job, snap_i, snap_q, chips, split=split)
 
 
-def sign_change(script, code):
-    """Code wrap and a symbol change at snapshot sample 8,184, where the sum cancels."""
-    hyp = code.length
+def sign_change(script, code, quarter):
+    """Code wrap and a symbol change at a quarter of the snapshot, where the sum loses."""
+    hyp = 2 * code.length - quarter * code.length // 2
+    wrap = am.SNAPSHOT * quarter // 4
+    symbols = np.array([0, 0, 1, 1] if quarter != 3 else [1, 1, 0, 0], dtype=np.uint8)
     source = am.satellite(code.chips, 0.0, am.phase_for(hyp, 0.0) + code.length, 50.0,
-                          symbols=np.array([0, 0, 1, 1], dtype=np.uint8), carrier_phase=0.3)
-    trial = am.trial_of([source], 4001, 6.0)
+                          symbols=symbols, carrier_phase=0.3 * quarter)
+    trial = am.trial_of([source], 4000 + quarter, 6.0)
     job = am.Job.gold(code, doppler=am.doppler_word(2 * STEP_HZ),
                       step=am.doppler_word(-STEP_HZ), bins=5, first=hyp - 100, count=256,
-                      tag=0x101)
-    expected = run(script, "sign_change", job, trial, code.chips)
-    assert am.wrap_samples(job, np.array([hyp]))[0] == am.SNAPSHOT // 2
+                      tag=0x100 + quarter)
+    expected = run(script, f"sign_change_{quarter}", job, trial, code.chips)
+    assert am.wrap_samples(job, np.array([hyp]))[0] == wrap
     assert expected.hyp == hyp and expected.bin == 2 and expected.detected
     summed = model_of(job, trial, code.chips, split=False)
-    assert summed[2, 100] * 20 < expected.main, "the sum alone does not cancel"
+    share = (1 - 2 * quarter / 4) ** 2
+    assert summed[2, 100] < (share + 0.05) * expected.main, "the sum alone finds the peak"
 
 
-def wrap_halfway(script, code):
+def wrap_halfway(script, code, boc):
     """Signal halfway between hypotheses 2L - 1 and 0, on band 1."""
     two_length = 2 * code.length
+    weights = (0.0, 1.0, 0.0) if boc else (1.0, 0.0, 0.0)
     source = am.satellite(code.chips, -700.0, am.phase_for(two_length - 0.5, -700.0), 50.0,
-                          carrier_phase=0.8)
-    trial = am.trial_of([source], 4002, 6.0)
-    job = am.Job.gold(code, band=1, doppler=am.doppler_word(-950.0),
+                          weights=weights, carrier_phase=0.8)
+    trial = am.trial_of([source], 4010 + int(boc), 6.0)
+    job = am.Job.gold(code, band=1, boc=boc, doppler=am.doppler_word(-950.0),
                       step=am.doppler_word(STEP_HZ), bins=3, first=two_length - 128, count=256,
-                      tag=0x102)
-    expected = run(script, "wrap_halfway", job, trial, code.chips)
+                      tag=0x110 + int(boc))
+    expected = run(script, f"wrap_halfway_{'boc' if boc else 'bpsk'}", job, trial, code.chips)
     assert expected.hyp in (two_length - 1, 0) and expected.detected
     table = model_of(job, trial, code.chips)
     linear = am.peak_search(job, table, circular=False)
     assert linear.second_hyp != expected.second_hyp, "linear distance gives the same peak"
+    assert not linear.detected, "linear distance detects as well"
 
 
 def bpsk_short(script):
@@ -121,9 +126,11 @@ def memory_code(script, code):
 
 def build(script, options):
     code = giove.code("l1b")
-    script.limit(4_000_000)
-    sign_change(script, code)
-    wrap_halfway(script, code)
+    script.limit(6_000_000)
+    for quarter in (1, 2, 3):
+        sign_change(script, code, quarter)
+    wrap_halfway(script, code, boc=True)
+    wrap_halfway(script, giove.code("gps_ca_1"), boc=False)
     bpsk_short(script)
     second_in_main_bin(script, code)
     memory_code(script, code)

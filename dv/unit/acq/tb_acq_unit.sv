@@ -21,6 +21,8 @@ module tb_acq_unit #(
 
   // Register offsets from the acquisition block
   localparam logic [APB_ADDR_W-1:0] BASE = 20'h0_2000;
+  localparam logic [11:0] STATUS = 12'h000;
+  localparam logic [11:0] CMD = 12'h004;
   localparam logic [11:0] SNAP_T0_LO = 12'h008;
   localparam logic [11:0] SNAP_T0_HI = 12'h00C;
   localparam logic [11:0] RES_STATUS = 12'h060;
@@ -651,6 +653,51 @@ module tb_acq_unit #(
                  )
                  ));
           end
+        end
+
+        // Ends whatever runs and empties both queues, so that a failed step
+        // does not spoil the checks of the next ones
+        "recover": begin
+          bus(1'b1, CMD, 32'h2, 4'hF, rdata, err);
+          repeat (100) @(posedge clk);
+          forever begin
+            read_register(STATUS, value);
+            if (value[6:4] == 0) begin
+              break;
+            end
+            bus(1'b1, CMD, 32'h4, 4'hF, rdata, err);
+          end
+          done_seen = done_count;
+        end
+
+        // ABORT at every cycle from lap + first to lap + last after the push of
+        // the job in the job registers, with exactly one result each time
+        "race": begin
+          int own = 0;
+          int ended = 0;
+          void'($sscanf(line, "%s %s %d %d %d", command, name, start, limit, candidate_count));
+          for (longint offset = start; offset <= limit; offset++) begin
+            bus(1'b1, CMD, 32'h1, 4'hF, rdata, err);
+            repeat (laps[name] + offset) @(posedge clk);
+            bus(1'b1, CMD, 32'h2, 4'hF, rdata, err);
+            repeat (200) @(posedge clk);
+            read_register(STATUS, value);
+            if (value[8:4] != 5'h01) begin
+              fail($sformatf(
+                   "ABORT %0d cycles after the end: status %08h, one result expected", offset, value
+                   ));
+            end
+            read_register(RES_STATUS, data);
+            if (data[2]) begin
+              ended++;
+            end else begin
+              own++;
+            end
+            check_result($sformatf("%s_abort_%0d", name, offset), candidate_count);
+            bus(1'b1, CMD, 32'h4, 4'hF, rdata, err);
+          end
+          done_seen = done_count;
+          $display("ABORT around the end of %s: %0d own results, %0d aborted", name, own, ended);
         end
 
         "mark": begin
