@@ -152,8 +152,14 @@
 #define DWK_LOOP_COSTAS              (1u << 2)
 #define DWK_LOOP_LOCK_SHIFT_SHIFT    8u
 #define DWK_LOOP_LOCK_SHIFT_MASK     0x00000F00u
+#define DWK_LOOP_DLL_SCALE_SHIFT     12u
+#define DWK_LOOP_DLL_SCALE_MASK      0x0000F000u
 #define DWK_LOOP_JUMP_COUNT_SHIFT    16u
 #define DWK_LOOP_JUMP_COUNT_MASK     0x00FF0000u
+#define DWK_LOOP_PLL_SCALE_SHIFT     24u
+#define DWK_LOOP_PLL_SCALE_MASK      0x0F000000u
+#define DWK_LOOP_FLL_SCALE_SHIFT     28u
+#define DWK_LOOP_FLL_SCALE_MASK      0xF0000000u
 
 /* ===========================================================================
  * Band block: commit

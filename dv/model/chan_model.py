@@ -291,6 +291,9 @@ class LoopConfig:
     costas: int = 0
     lock_shift: int = 3
     jump_count: int = 0
+    pll_scale: int = 0
+    fll_scale: int = 0
+    dll_scale: int = 0
     pll1: int = 0
     pll2: int = 0
     pll3: int = 0
@@ -342,7 +345,8 @@ class ChannelConfig:
                   self.start & MASK32,
                   self.start >> 32,
                   loop.carrier_open | (loop.code_open << 1) | (loop.costas << 2)
-                  | (loop.lock_shift << 8) | (loop.jump_count << 16)]
+                  | (loop.lock_shift << 8) | (loop.dll_scale << 12) | (loop.jump_count << 16)
+                  | (loop.pll_scale << 24) | (loop.fll_scale << 28)]
         words += [value & MASK32 for value in (
             loop.pll1, loop.pll2, loop.pll3, loop.fll1, loop.fll2, loop.dll1, loop.dll2,
             loop.carrier_lock_on, loop.carrier_lock_off, loop.code_lock_on,
@@ -358,7 +362,8 @@ class ChannelConfig:
         loop = LoopConfig(
             carrier_open=loop_word & 1, code_open=(loop_word >> 1) & 1,
             costas=(loop_word >> 2) & 1, lock_shift=(loop_word >> 8) & 0xF,
-            jump_count=(loop_word >> 16) & 0xFF,
+            dll_scale=(loop_word >> 12) & 0xF, jump_count=(loop_word >> 16) & 0xFF,
+            pll_scale=(loop_word >> 24) & 0xF, fll_scale=(loop_word >> 28) & 0xF,
             pll1=signed32(words[29]), pll2=signed32(words[30]), pll3=signed32(words[31]),
             fll1=signed32(words[32]), fll2=signed32(words[33]),
             dll1=signed32(words[34]), dll2=signed32(words[35]),
@@ -429,8 +434,9 @@ def divide(numerator, denominator):
     return -quotient if numerator < 0 else quotient
 
 
-def term(coefficient, error):
-    return (coefficient * error) >> 24
+def term(coefficient, error, scale=0):
+    """T(C, e) = (C * e) >>> (24 - s), s the scale of the coefficient's loop."""
+    return (coefficient * error) >> (24 - scale)
 
 
 @dataclass
@@ -475,18 +481,20 @@ def loop_update(state, loop, dump):
         state.cf = values[15] << 16
         state.cr = 0
     else:
-        state.cr = sat(state.cr + term(loop.pll3, phase) + term(loop.fll2, frequency), 48)
-        state.cf = sat(state.cf + state.cr + term(loop.pll2, phase)
-                       + term(loop.fll1, frequency), 48)
-        carrier_word = sat((state.cf + term(loop.pll1, phase)) >> 16, 32)
+        pll, fll = loop.pll_scale, loop.fll_scale
+        state.cr = sat(state.cr + term(loop.pll3, phase, pll) + term(loop.fll2, frequency, fll),
+                       48)
+        state.cf = sat(state.cf + state.cr + term(loop.pll2, phase, pll)
+                       + term(loop.fll1, frequency, fll), 48)
+        carrier_word = sat((state.cf + term(loop.pll1, phase, pll)) >> 16, 32)
 
     # Code filter
     code_word = None
     if loop.code_open:
         state.df = values[16] << 16
     else:
-        state.df = sat(state.df + term(loop.dll2, code_error), 48)
-        code_word = sat((state.df + term(loop.dll1, code_error)) >> 16, 32)
+        state.df = sat(state.df + term(loop.dll2, code_error, loop.dll_scale), 48)
+        code_word = sat((state.df + term(loop.dll1, code_error, loop.dll_scale)) >> 16, 32)
 
     # Lock detectors
     power_i, power_q = prompt_i * prompt_i, prompt_q * prompt_q

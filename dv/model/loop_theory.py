@@ -230,3 +230,75 @@ def noise_bandwidth(numerator, denominator):
         s = 2j * np.pi * frequency
         return abs(np.polyval(numerator, s) / np.polyval(denominator, s)) ** 2
     return integrate.quad(power, 0.0, np.inf, limit=500)[0]
+
+
+# ------------------------------------------------------------------------------
+# Register coefficients and loop scales
+# ------------------------------------------------------------------------------
+# The datapath applies T(C, e) = (C e) >>> (24 - s) once per update of length
+# T, with the states in 2^-16 of an NCO word, the phase and frequency errors in
+# 2^-24 cycle and the code error in 2^-16. A coefficient C0 for scale 0 is
+# then
+#
+#   PLL1 = 2.4 w S         PLL2 = 1.1 w^2 T S     PLL3 = w^3 T^2 S
+#   FLL1 = 1.414 w_f S     FLL2 = w_f^2 T S
+#   DLL1 = 1.414 w_d D/G   DLL2 = w_d^2 T D/G
+#
+# with S = 2^48 / fs, D = 2^56 / fs and G the slope per chip of the normalized
+# early-minus-late output, R'(d) / R(d) at the early spacing d. Each loop is
+# programmed as round(C0 / 2^s) with the smallest s that keeps all of its
+# coefficients within 32 bits.
+
+SAMPLE_RATE = 30.69e6
+STATE_UNIT = 2.0 ** 48 / SAMPLE_RATE
+CODE_UNIT = 2.0 ** 56 / SAMPLE_RATE
+COEFFICIENT_LIMIT = 2 ** 31
+SCALE_LIMIT = 15
+
+
+def early_late_slope(modulation, early):
+    """Slope per chip of (|E| - |L|) / (|E| + |L|) at zero error, E and L at -+early/16."""
+    spacing = early / 16.0
+    step = 1e-6
+    value = autocorrelation(modulation, spacing)
+    slope = (autocorrelation(modulation, spacing + step)
+             - autocorrelation(modulation, spacing - step)) / (2 * step)
+    return float(slope / value)
+
+
+def scaled(values):
+    """Coefficients of one loop and their scale: the smallest that fits 32 bits."""
+    for scale in range(SCALE_LIMIT + 1):
+        coefficients = [int(round(value / 2 ** scale)) for value in values]
+        if all(-COEFFICIENT_LIMIT <= value < COEFFICIENT_LIMIT for value in coefficients):
+            return coefficients, scale
+    raise ValueError("loop coefficients beyond the largest scale")
+
+
+def carrier_coefficients(pll_bandwidth, fll_bandwidth, integration, order=3):
+    """PLL of order 2 or 3, FLL assist one order lower (0 Hz for none), with scales."""
+    gains = loop_gains(order, pll_bandwidth)
+    if order == 2:
+        gains = (0.0,) + gains
+    cube, square, linear = gains
+    (pll1, pll2, pll3), pll_scale = scaled((linear * STATE_UNIT,
+                                            square * integration * STATE_UNIT,
+                                            cube * integration ** 2 * STATE_UNIT))
+    result = dict(pll1=pll1, pll2=pll2, pll3=pll3, pll_scale=pll_scale,
+                  fll1=0, fll2=0, fll_scale=0)
+    if fll_bandwidth:
+        gains = fll_gains(order - 1, fll_bandwidth)
+        if order == 2:
+            gains = (0.0,) + gains
+        square, linear = gains
+        (fll1, fll2), fll_scale = scaled((linear * STATE_UNIT, square * integration * STATE_UNIT))
+        result.update(fll1=fll1, fll2=fll2, fll_scale=fll_scale)
+    return result
+
+
+def code_coefficients(dll_bandwidth, integration, slope):
+    """Second-order DLL for an early-minus-late slope per chip, with its scale."""
+    square, linear = loop_gains(2, dll_bandwidth)
+    (dll1, dll2), dll_scale = scaled((linear * CODE_UNIT / slope,
+                                      square * integration * CODE_UNIT / slope))
+    return dict(dll1=dll1, dll2=dll2, dll_scale=dll_scale)

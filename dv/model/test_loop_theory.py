@@ -203,6 +203,33 @@ def test_gain_tables():
         raise AssertionError("third-order FLL accepted")
 
 
+
+def test_loop_scales_cover_range():
+    """No coefficient saturates or falls below 100 over the covered bandwidths."""
+    smallest = {}
+    largest_scale = {}
+    for integration in np.geomspace(0.001, 0.02, 6):
+        for pll in np.geomspace(2.0, 40.0, 6):
+            for fll in np.geomspace(1.0, 20.0, 6):
+                values = theory.carrier_coefficients(pll, fll, integration)
+                for loop, names in (("pll", ("pll1", "pll2", "pll3")), ("fll", ("fll1", "fll2"))):
+                    smallest[loop] = min([smallest.get(loop, 1 << 31)]
+                                         + [abs(values[name]) for name in names])
+                    largest_scale[loop] = max(largest_scale.get(loop, 0), values[f"{loop}_scale"])
+        for dll in np.geomspace(0.05, 10.0, 8):
+            for slope in np.concatenate((-np.geomspace(0.25, 200.0, 10),
+                                         np.geomspace(0.25, 200.0, 10))):
+                values = theory.code_coefficients(dll, integration, slope)
+                smallest["dll"] = min(smallest.get("dll", 1 << 31),
+                                      abs(values["dll1"]), abs(values["dll2"]))
+                largest_scale["dll"] = max(largest_scale.get("dll", 0), values["dll_scale"])
+    print(f"smallest coefficients {smallest}, largest scales {largest_scale}")
+    assert min(smallest.values()) >= 100
+    assert largest_scale == {"pll": 0, "fll": 0, "dll": 7}
+    assert theory.scaled([3.0 * 2 ** 31])[1] == 2
+    assert close(theory.early_late_slope((0, 6, -2), 3), -12.24, 0.01)
+
+
 if __name__ == "__main__":
     tests = [value for key, value in sorted(globals().items())
              if key.startswith("test_") and callable(value)]

@@ -64,7 +64,7 @@ package dwk_regs_pkg;
   localparam logic [31:0] MASK_SPACING = 32'h0000_3F1F;
   localparam logic [31:0] MASK_INTEG = 32'h0000_011F;
   localparam logic [31:0] MASK_AID = 32'h00FF_FFFF;
-  localparam logic [31:0] MASK_LOOP = 32'h00FF_0F07;
+  localparam logic [31:0] MASK_LOOP = 32'hFFFF_FF07;
   localparam logic [31:0] MASK_WORD = 32'hFFFF_FFFF;
 
   function automatic logic [31:0] stage_mask(input logic [STAGE_INDEX_W-1:0] index);

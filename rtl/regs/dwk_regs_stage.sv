@@ -101,7 +101,10 @@ module dwk_regs_stage
     commit_cfg.loop.code_open        = stage[STG_LOOP[7:2]][1];
     commit_cfg.loop.costas           = stage[STG_LOOP[7:2]][2];
     commit_cfg.loop.lock_shift       = stage[STG_LOOP[7:2]][11:8];
+    commit_cfg.loop.dll_scale        = stage[STG_LOOP[7:2]][15:12];
     commit_cfg.loop.jump_count       = stage[STG_LOOP[7:2]][23:16];
+    commit_cfg.loop.pll_scale        = stage[STG_LOOP[7:2]][27:24];
+    commit_cfg.loop.fll_scale        = stage[STG_LOOP[7:2]][31:28];
     commit_cfg.loop.pll1             = stage[STG_PLL1[7:2]];
     commit_cfg.loop.pll2             = stage[STG_PLL2[7:2]];
     commit_cfg.loop.pll3             = stage[STG_PLL3[7:2]];

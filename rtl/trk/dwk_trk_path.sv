@@ -72,6 +72,9 @@ module dwk_trk_path
 
   // Mode and dump fields
   logic [SHIFT_W-1:0] lock_shift;
+  logic [SHIFT_W-1:0] pll_scale;
+  logic [SHIFT_W-1:0] fll_scale;
+  logic [SHIFT_W-1:0] dll_scale;
   logic [JUMP_W-1:0] jump_count;
   logic [SEQ_W-1:0] seq_first;
   logic [SEQ_W-1:0] seq_last;
@@ -118,6 +121,7 @@ module dwk_trk_path
   // Filter sums, one chunk a cycle
   logic term_valid;
   logic [MUL_TAG_W-1:0] term_tag;
+  logic [SHIFT_W-1:0] term_scale;
   logic signed [FILTER_W-1:0] term;
   logic add_valid;
   filter_target_e add_target;
@@ -387,7 +391,16 @@ module dwk_trk_path
       .out_tag  (mult_out_tag)
   );
 
-  // Each product is registered as its filter term before it is summed
+  // Each product is registered as its filter term before it is summed,
+  // shifted by the scale of its loop
+  always_comb begin
+    case (mult_out_tag)
+      MUL_TAG_W'(W_FLL1), MUL_TAG_W'(W_FLL2): term_scale = fll_scale;
+      MUL_TAG_W'(W_DLL1), MUL_TAG_W'(W_DLL2): term_scale = dll_scale;
+      default:                                term_scale = pll_scale;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       term_valid <= 1'b0;
@@ -398,7 +411,7 @@ module dwk_trk_path
 
   always_ff @(posedge clk) begin
     if (mult_out_valid) begin
-      term     <= FILTER_W'(mult_product >>> TERM_SHIFT);
+      term     <= FILTER_W'(mult_product >>> (TERM_SHIFT - int'(term_scale)));
       term_tag <= mult_out_tag;
     end
   end
@@ -420,7 +433,10 @@ module dwk_trk_path
           code_open    <= ram_data[LOOP_CODE_OPEN];
           costas       <= ram_data[LOOP_COSTAS];
           lock_shift   <= ram_data[LOOP_SHIFT_LSB+:SHIFT_W];
+          dll_scale    <= ram_data[LOOP_DLL_SCALE_LSB+:SHIFT_W];
           jump_count   <= ram_data[LOOP_JUMP_LSB+:JUMP_W];
+          pll_scale    <= ram_data[LOOP_PLL_SCALE_LSB+:SHIFT_W];
+          fll_scale    <= ram_data[LOOP_FLL_SCALE_LSB+:SHIFT_W];
         end
         W_LAST_SEQ: begin
           last_seq       <= ram_data[SEQ_W-1:0];

@@ -19,7 +19,7 @@ package dwk_trk_pkg;
   localparam int MAG_W = 36;
   localparam int QUOTIENT_W = 17;  // signed, 2^-16
   localparam int SQUARE_W = 63;
-  localparam int SHIFT_W = 4;  // LOCK_SHIFT
+  localparam int SHIFT_W = 4;  // LOCK_SHIFT and the loop scales
   localparam int METRIC_W = 34;  // lock filter step before the 32-bit metric
   localparam int POWER_SHIFT = 4;  // code lock input is MAG >> 4
   localparam int DIVISOR_W = 64;
@@ -68,7 +68,10 @@ package dwk_trk_pkg;
   localparam int LOOP_CODE_OPEN = 1;
   localparam int LOOP_COSTAS = 2;
   localparam int LOOP_SHIFT_LSB = 8;  // [11:8]
+  localparam int LOOP_DLL_SCALE_LSB = 12;  // [15:12]
   localparam int LOOP_JUMP_LSB = 16;  // [23:16]
+  localparam int LOOP_PLL_SCALE_LSB = 24;  // [27:24]
+  localparam int LOOP_FLL_SCALE_LSB = 28;  // [31:28]
   localparam int PREV_VALID = 31;
   localparam int LAST_SEQ_VALID = 16;
 

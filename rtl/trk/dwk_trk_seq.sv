@@ -447,12 +447,15 @@ module dwk_trk_seq
         ram_write = 1'b1;
         case (word)
           W_LOOP: begin
-            ram_wdata                          = '0;
-            ram_wdata[LOOP_CARRIER_OPEN]       = loop_cfg.carrier_open;
-            ram_wdata[LOOP_CODE_OPEN]          = loop_cfg.code_open;
-            ram_wdata[LOOP_COSTAS]             = loop_cfg.costas;
-            ram_wdata[LOOP_SHIFT_LSB+:SHIFT_W] = loop_cfg.lock_shift;
-            ram_wdata[LOOP_JUMP_LSB+:JUMP_W]   = loop_cfg.jump_count;
+            ram_wdata                              = '0;
+            ram_wdata[LOOP_CARRIER_OPEN]           = loop_cfg.carrier_open;
+            ram_wdata[LOOP_CODE_OPEN]              = loop_cfg.code_open;
+            ram_wdata[LOOP_COSTAS]                 = loop_cfg.costas;
+            ram_wdata[LOOP_SHIFT_LSB+:SHIFT_W]     = loop_cfg.lock_shift;
+            ram_wdata[LOOP_DLL_SCALE_LSB+:SHIFT_W] = loop_cfg.dll_scale;
+            ram_wdata[LOOP_JUMP_LSB+:JUMP_W]       = loop_cfg.jump_count;
+            ram_wdata[LOOP_PLL_SCALE_LSB+:SHIFT_W] = loop_cfg.pll_scale;
+            ram_wdata[LOOP_FLL_SCALE_LSB+:SHIFT_W] = loop_cfg.fll_scale;
           end
           W_PLL1:      ram_wdata = loop_cfg.pll1;
           W_PLL2:      ram_wdata = loop_cfg.pll2;

@@ -446,7 +446,7 @@ module tb_regs #(
       'h4C: return 32'h0000_3F1F;
       'h50: return 32'h0000_011F;
       'h58: return 32'h00FF_FFFF;
-      'h70: return 32'h00FF_0F07;
+      'h70: return 32'hFFFF_FF07;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -558,7 +558,10 @@ module tb_regs #(
     cfg.loop.code_open        = words['h70/4][1];
     cfg.loop.costas           = words['h70/4][2];
     cfg.loop.lock_shift       = words['h70/4][11:8];
+    cfg.loop.dll_scale        = words['h70/4][15:12];
     cfg.loop.jump_count       = words['h70/4][23:16];
+    cfg.loop.pll_scale        = words['h70/4][27:24];
+    cfg.loop.fll_scale        = words['h70/4][31:28];
     cfg.loop.pll1             = words['h74/4];
     cfg.loop.pll2             = words['h78/4];
     cfg.loop.pll3             = words['h7C/4];

@@ -9,8 +9,11 @@ import os
 import random
 import sys
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import trk_model as model  # noqa: E402
+import loop_theory as theory  # noqa: E402
 
 CHANNELS = 12
 
@@ -34,6 +37,9 @@ def random_config(rng, **fixed):
         costas=int(rng.random() < 0.3),
         lock_shift=rng.randint(0, 15),
         jump_count=rng.choice([0, 0, 1, 2, 3, 5, 255]),
+        pll_scale=rng.choice([0, 0, rng.randint(0, 15)]),
+        fll_scale=rng.choice([0, 0, rng.randint(0, 15)]),
+        dll_scale=rng.choice([0, 0, rng.randint(0, 15)]),
         pll1=signed_random(rng, 16, 30),
         pll2=signed_random(rng, 12, 28),
         pll3=signed_random(rng, 8, 24),
@@ -384,6 +390,77 @@ def directed(test):
     test.add(phase)
 
 
+# Corners of the loop bandwidths, integrations and early-minus-late slopes
+# that the loop scales cover: PLL 2 and 40 Hz, FLL 1 and 20 Hz, DLL 0.05 and
+# 10 Hz, 1 and 20 ms, slopes from 0.25 to 200 per chip. The widest code loop
+# meets the flattest slope and the narrowest the steepest, and the slopes of
+# real tap pairs (BPSK, BOC(1,1), BOC(6,1) and MBOC) fill the other channels.
+CORNER_SLOPES = {
+    "flattest": -0.25,
+    "steepest": -200.0,
+    "bpsk": theory.early_late_slope("bpsk", 1),
+    "boc11": theory.early_late_slope("boc11", 4),
+    "boc61": theory.early_late_slope("boc61", 1),
+    "mboc": theory.early_late_slope((0, 6, -2), 3),
+}
+
+
+def corner_config(rng, pll, fll, dll, integration, slope, **fixed):
+    coefficients = {**theory.carrier_coefficients(pll, fll, integration),
+                    **theory.code_coefficients(dll, integration, slope)}
+    return random_config(rng, carrier_open=0, code_open=0, **coefficients, **fixed)
+
+
+def corner_configs(test):
+    rng = test.rng
+    corners = []
+    for index in range(16):
+        pll = (2.0, 40.0)[index & 1]
+        fll = (1.0, 20.0)[(index >> 1) & 1]
+        dll = (0.05, 10.0)[(index >> 2) & 1]
+        integration = (0.001, 0.02)[(index >> 3) & 1]
+        slope = CORNER_SLOPES["flattest" if dll > 1 else "steepest"]
+        corners.append((pll, fll, dll, integration, slope))
+    for name in ("bpsk", "boc11", "boc61", "mboc"):
+        for dll, integration in ((10.0, 0.001), (0.05, 0.02)):
+            corners.append((40.0, 20.0, dll, integration, CORNER_SLOPES[name]))
+    rng.shuffle(corners)
+    slots = test.num_bands * CHANNELS
+    configs = [[corner_config(rng, *corners[(band * CHANNELS + channel) % len(corners)])
+                for channel in range(CHANNELS)] for band in range(test.num_bands)]
+    return configs, corners[slots:] or rng.sample(corners, 4)
+
+
+def corner_phases(test, count, spare):
+    """Updates at the corners, then update commits that move channels to the
+    corners left over, and more updates."""
+    rng = test.rng
+    other = test.num_bands - 1
+    random_updates(test, count // 2, update_commits=False)
+
+    # A second dump while channel 0 holds the dump port, and a torn read
+    phase = Phase(stall=40)
+    test.dump(phase, 0, 0, 0)
+    test.dump(phase, 2, 0, 5)
+    test.dump(phase, 6, 0, 5)
+    test.add(phase)
+    phase = Phase()
+    for channel in range(4):
+        test.dump(phase, 0, other, channel)
+    test.dump(phase, 3, other, 9)
+    phase.torn = (other, 9, test.bands[other].dump(rng, 9))
+    test.add(phase)
+
+    for band in range(test.num_bands):
+        for corner in spare:
+            phase = Phase()
+            channel = rng.randrange(CHANNELS)
+            test.dump(phase, 0, band, channel)
+            test.commit(phase, 0, band, channel, model.MODE_UPDATE, corner_config(rng, *corner))
+            test.add(phase)
+    random_updates(test, count - count // 2, update_commits=False)
+
+
 def reset_in_traffic(test):
     rng = test.rng
     phase = Phase(reset_at=rng.randint(40, 400))
@@ -399,19 +476,26 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--phases", type=int, default=40)
     parser.add_argument("--bands", type=int, choices=(1, 2), default=2)
+    parser.add_argument("--corners", action="store_true",
+                        help="loops designed at the corners of the covered range")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     test = Test(args.seed, args.bands)
     rng = test.rng
-    configs = [[random_config(rng) for _ in range(CHANNELS)] for _ in range(args.bands)]
-    start_all(test, configs)
-    random_updates(test, args.phases // 2)
-    directed(test)
-    random_updates(test, args.phases - args.phases // 2)
-    reset_in_traffic(test)
-    start_all(test, configs)
-    random_updates(test, 4)
+    if args.corners:
+        configs, spare = corner_configs(test)
+        start_all(test, configs)
+        corner_phases(test, args.phases, spare)
+    else:
+        configs = [[random_config(rng) for _ in range(CHANNELS)] for _ in range(args.bands)]
+        start_all(test, configs)
+        random_updates(test, args.phases // 2)
+        directed(test)
+        random_updates(test, args.phases - args.phases // 2)
+        reset_in_traffic(test)
+        start_all(test, configs)
+        random_updates(test, 4)
 
     os.makedirs(args.out, exist_ok=True)
     test.write(os.path.join(args.out, "trk_stimulus.txt"))

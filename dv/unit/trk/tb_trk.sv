@@ -268,7 +268,10 @@ module tb_trk #(
     cfg.code_open        = loop_word[1];
     cfg.costas           = loop_word[2];
     cfg.lock_shift       = loop_word[11:8];
+    cfg.dll_scale        = loop_word[15:12];
     cfg.jump_count       = loop_word[23:16];
+    cfg.pll_scale        = loop_word[27:24];
+    cfg.fll_scale        = loop_word[31:28];
     cfg.pll1             = coefficients[0];
     cfg.pll2             = coefficients[1];
     cfg.pll3             = coefficients[2];

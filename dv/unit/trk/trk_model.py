@@ -67,8 +67,9 @@ def divide(numerator, denominator):
     return -quotient if numerator < 0 else quotient
 
 
-def term(coefficient, error):
-    return (coefficient * error) >> 24
+def term(coefficient, error, scale=0):
+    """T(C, e) = (C * e) >>> (24 - s), s the scale of the coefficient's loop."""
+    return (coefficient * error) >> (24 - scale)
 
 
 # ==============================================================================
@@ -82,6 +83,9 @@ class LoopConfig:
     costas: int = 0
     lock_shift: int = 0
     jump_count: int = 0
+    pll_scale: int = 0
+    fll_scale: int = 0
+    dll_scale: int = 0
     pll1: int = 0
     pll2: int = 0
     pll3: int = 0
@@ -96,7 +100,8 @@ class LoopConfig:
 
     def loop_word(self):
         return (self.carrier_open | self.code_open << 1 | self.costas << 2 |
-                self.lock_shift << 8 | self.jump_count << 16)
+                self.lock_shift << 8 | self.dll_scale << 12 | self.jump_count << 16 |
+                self.pll_scale << 24 | self.fll_scale << 28)
 
     def coefficients(self):
         return [self.pll1, self.pll2, self.pll3, self.fll1, self.fll2, self.dll1, self.dll2,
@@ -212,18 +217,20 @@ class ChannelLoops:
             self.cf = words[DUMP_CARRIER] << 16
             self.cr = 0
         else:
-            self.cr = sat(self.cr + term(config.pll3, phase_error) +
-                          term(config.fll2, frequency_error), 48)
-            self.cf = sat(self.cf + self.cr + term(config.pll2, phase_error) +
-                          term(config.fll1, frequency_error), 48)
-            write.carrier = sat((self.cf + term(config.pll1, phase_error)) >> 16, 32)
+            pll, fll = config.pll_scale, config.fll_scale
+            self.cr = sat(self.cr + term(config.pll3, phase_error, pll) +
+                          term(config.fll2, frequency_error, fll), 48)
+            self.cf = sat(self.cf + self.cr + term(config.pll2, phase_error, pll) +
+                          term(config.fll1, frequency_error, fll), 48)
+            write.carrier = sat((self.cf + term(config.pll1, phase_error, pll)) >> 16, 32)
 
         # Code loop
         if config.code_open:
             self.df = words[DUMP_CODE] << 16
         else:
-            self.df = sat(self.df + term(config.dll2, code_error), 48)
-            write.code = sat((self.df + term(config.dll1, code_error)) >> 16, 32)
+            dll = config.dll_scale
+            self.df = sat(self.df + term(config.dll2, code_error, dll), 48)
+            write.code = sat((self.df + term(config.dll1, code_error, dll)) >> 16, 32)
 
         # Lock detectors
         shift = config.lock_shift
