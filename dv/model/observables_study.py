@@ -106,9 +106,8 @@ def run(band=0, channel=7, doppler=None, rate=None, code_doppler=None, wipe="des
         code_error=0.0, phase_error=0.0, frequency_error=0.0):
     """Errors against the signal model at every boundary after settle seconds.
 
-    code_doppler, when
-    given, replaces the code Doppler of the carrier by this many chips per
-    second and turns carrier aiding off.
+    code_doppler, when given, replaces the code Doppler of the carrier by this
+    many chips per second and turns carrier aiding off.
     """
     plan = CASE.band_plan(band)
     entry = plan[channel]
@@ -223,8 +222,26 @@ def study_interference(band):
             print(f"  channel {channel:2d} {'alone' if alone else 'all  '}  {summary(rows)}")
 
 
+def study_scenario(band):
+    """Every channel of the test with its own Doppler, rate and initial errors."""
+    print(f"band {band}: the test's channels and loops, boundaries from 40 to 60 ms, worst "
+          f"code (chip) and carrier (cycle) error with the other satellites or dither alone, "
+          f"design or ideal wipe-off")
+    print("  chan  all design        all ideal         alone design      alone ideal")
+    errors = dict(code_error=CASE.CODE_ERROR, phase_error=CASE.PHASE_ERROR,
+                  frequency_error=CASE.FREQUENCY_ERROR)
+    for channel in range(model.CHANNELS):
+        cells = []
+        for alone in (False, True):
+            for wipe in ("design", "ideal"):
+                rows = run(band=band, channel=channel, alone=alone, wipe=wipe, duration=0.06,
+                           pll_gain=CASE.PLL_GAIN, **errors)
+                cells.append(f"{np.abs(rows[:, 0]).max():.5f} {np.abs(rows[:, 1]).max():.5f}")
+        print(f"  {channel:4d}  " + "   ".join(cells))
+
+
 STUDIES = {"wipe": study_wipe_off, "dead": study_dead_zone, "loops": study_loops,
-           "interference": study_interference}
+           "interference": study_interference, "scenario": study_scenario}
 
 
 def main(argv=None):
