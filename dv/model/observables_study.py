@@ -79,18 +79,15 @@ def shifted_integrate(config, nco, begin, samples_i, samples_q, latch_times, tur
 # ------------------------------------------------------------------------------
 # One channel
 # ------------------------------------------------------------------------------
-# The channel is configured straight into the model, so a code loop
-# coefficient may exceed its 32-bit register. This shows what a wider DLL
-# would do, which the staging registers cannot hold.
-
-def wide_code_coefficients(bandwidth, early):
-    square, linear = noisy.theory.loop_gains(2, bandwidth)
-    scale = sc.CODE_SCALE / noisy.discriminator_slope((1, 0, 0), early)
-    return dict(dll1=int(round(linear * scale)),
-                dll2=int(round(square * CASE.INTEGRATION * scale)))
-
 
 CASE = sc.load_case(str(ROOT / "dv" / "tests" / "cases" / "observables_signal.py"))
+
+
+def wide_code_coefficients(bandwidth, early):
+    """A DLL of any bandwidth in the covered range, with its DLL_SCALE."""
+    slope = noisy.discriminator_slope((1, 0, 0), early)
+    scale, values = obs.scaled(obs.dll_design(bandwidth, CASE.INTEGRATION, slope))
+    return dict(dll_scale=scale, **values)
 
 
 # A single satellite gets Gaussian noise of DITHER levels rms on I and Q, so

@@ -55,8 +55,9 @@ AMPLITUDE = 1.2
 # code error of 0.0003 chip, and close every loop at the start. The third-order
 # PLL has gains of 0.2, 0.02 and 0.0008 per update on its phase, frequency and
 # rate states, which place every closed-loop pole within 0.91 with the update
-# delay (about 145 Hz noise bandwidth). Each DLL runs at the widest bandwidth
-# whose coefficients fit 32 bits.
+# delay (about 145 Hz noise bandwidth). The DLLs run at 0.4 Hz and 0.3 Hz with
+# a DLL_SCALE of 0. A wider code loop passes more of the cross-correlation of
+# the other satellites, which at 2 Hz moves band 0 up to 0.003 chip.
 
 INTEGRATION = 1e-3
 EARLY = (4, 2)
