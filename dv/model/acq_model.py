@@ -145,8 +145,11 @@ class Job:
 
     @classmethod
     def gold(cls, code, **fields):
-        return cls(length=code.length, stages=code.stages, taps1=code.taps1,
-                   taps2=code.taps2, init1=code.init1, init2=code.init2, **fields)
+        """A Gold job of the code's registers, with its length unless fields give one."""
+        values = dict(length=code.length, stages=code.stages, taps1=code.taps1,
+                      taps2=code.taps2, init1=code.init1, init2=code.init2)
+        values.update(fields)
+        return cls(**values)
 
     def registers(self):
         """Job register offsets and values, in writing order."""
@@ -287,33 +290,40 @@ def wipe_off(snap_i, snap_q, word):
     return snap_i * cosine + snap_q * sine, snap_q * cosine - snap_i * sine
 
 
-def powers(job, snap_i, snap_q, chips, chunk=512, split=True):
+def powers(job, snap_i, snap_q, chips, split=True):
     """R(b, h) for every bin and every hypothesis of the job, in processing order.
 
     With split False the difference of the partial sums is left out, as a
     check that a case depends on it.
     """
+    return power_tables(job, [(snap_i, snap_q)], chips, split)[0]
+
+
+def power_tables(job, snapshots, chips, split=True, chunk=512):
+    """R(b, h) of one job on each of several snapshots, sharing the replicas."""
     hyps = hypotheses(job)
     wraps = wrap_samples(job, hyps)
     quarters = replica_quarters(chips, job.boc)
     period = 4 * job.length
     n = np.arange(SNAPSHOT, dtype=np.int64)
 
-    # Wiped-off samples of every bin as columns, I then Q
+    # Wiped-off samples of every snapshot and bin as columns, I then Q
     columns = []
-    for index in range(job.bins):
-        x_i, x_q = wipe_off(np.asarray(snap_i, dtype=np.int64),
-                            np.asarray(snap_q, dtype=np.int64), job.bin_word(index))
-        columns += [x_i, x_q]
+    for snap_i, snap_q in snapshots:
+        for index in range(job.bins):
+            x_i, x_q = wipe_off(np.asarray(snap_i, dtype=np.int64),
+                                np.asarray(snap_q, dtype=np.int64), job.bin_word(index))
+            columns += [x_i, x_q]
     wiped = np.stack(columns, axis=1).astype(np.float64)
+    cells = len(snapshots) * job.bins
 
-    result = np.zeros((job.bins, job.count), dtype=np.int64)
+    result = np.zeros((cells, job.count), dtype=np.int64)
     for start in range(0, job.count, chunk):
         part = hyps[start:start + chunk]
         quarter = (2 * part[:, None] + n[None, :]) % period
         first = n[None, :] < wraps[start:start + chunk, None]
-        plus = np.zeros((len(part), job.bins), dtype=np.int64)
-        minus = np.zeros((len(part), job.bins), dtype=np.int64)
+        plus = np.zeros((len(part), cells), dtype=np.int64)
+        minus = np.zeros((len(part), cells), dtype=np.int64)
         for table in quarters:
             replica = table[quarter].astype(np.float64)
             # Sums are integers below 2^22, exact in double precision
@@ -328,7 +338,7 @@ def powers(job, snap_i, snap_q, chips, chunk=512, split=True):
         if not split:
             minus = plus
         result[:, start:start + chunk] = (np.maximum(plus, minus) >> POWER_SHIFT).T
-    return result
+    return [result[index * job.bins:(index + 1) * job.bins] for index in range(len(snapshots))]
 
 
 def circular_distance(first, second, two_length):
@@ -374,11 +384,18 @@ def peak_search(job, table, circular=True, any_bin=False):
 
 
 def search(job, snap_i, snap_q, chips, t0=0):
-    table = powers(job, snap_i, snap_q, chips)
-    result = peak_search(job, table)
-    result.t0 = t0
-    result.powers = table
-    return result
+    return search_many(job, [(snap_i, snap_q)], chips, [t0])[0]
+
+
+def search_many(job, snapshots, chips, starts):
+    """Results of one job on each snapshot, the snapshot of start count starts[k] at k."""
+    results = []
+    for table, t0 in zip(power_tables(job, snapshots, chips), starts):
+        result = peak_search(job, table)
+        result.t0 = t0
+        result.powers = table
+        results.append(result)
+    return results
 
 
 def aborted(job):
@@ -539,6 +556,10 @@ class Script:
         """ABORT from first to last cycles after the end measured as lap name."""
         self.candidates(candidates)
         self.line(f"race {name} {first} {last} {len(candidates)}")
+
+    def start_t0(self, event):
+        """The last result's T0 follows the start after ACQ_DONE event number event."""
+        self.line(f"start_t0 {event}")
 
     def mark(self, name):
         self.line(f"mark {name}")

@@ -36,12 +36,12 @@ class Bench:
         values.update(fields)
         return am.Job.gold(self.code, **values)
 
-    def trial(self, band, hyp=3100.4, doppler=-250.0):
+    def trial(self, band, hyp=3100.4, doppler=-250.0, count=None):
         self.segments += 1
         source = am.satellite(self.chips, doppler, am.phase_for(hyp, doppler), 47.0,
                               symbols=np.array([0, 1, 1, 0], dtype=np.uint8),
                               carrier_phase=0.1 * self.segments)
-        return am.trial_of([source], 5000 + self.segments, GAIN)
+        return am.trial_of([source], 5000 + self.segments, GAIN, count)
 
     def write_job(self, job):
         for offset, value in job.registers():
@@ -289,6 +289,51 @@ def results(bench, num_bands):
     bench.events()
 
 
+def queued(bench, num_bands):
+    """A capture job that waits in the queue captures from the pair after its start.
+
+    The job before it fills a truncated Gold code of a different length each
+    time, so the start falls at every few cycles of a decimator pair.
+    """
+    script = bench.script
+    bench.capture("capture", bench.job(tag=0x60), bench.trial(0))
+    short = giove.code("gps_ca_1")
+    for step in range(8):
+        length = 1000 + 6 * step
+        before = am.Job.gold(short, length=length, reuse=True, first=0, count=256,
+                             doppler=am.doppler_word(-375.0), step=am.doppler_word(125.0),
+                             tag=0x61 + 2 * step)
+        # The job before runs its fill, one pass and a final drain
+        earliest = (length + am.SNAPSHOT) // 3
+        latest = (length + am.PASS_CYCLES + 1000) // 3 + am.PAIR
+        trial = bench.trial(0, hyp=3000.3 + 20 * step,
+                            count=latest + am.SEGMENT_LENGTH)
+        later_hyp = int(trial.true_hypothesis(earliest, bench.code.length))
+        capture = bench.job(tag=0x62 + 2 * step, first=later_hyp - 128)
+        starts = list(range(earliest - earliest % am.PAIR, latest + am.PAIR, am.PAIR))
+        snapshots = [am.snapshot(trial.i_codes, trial.q_codes, t0, capture.shift)
+                     for t0 in starts]
+        results = am.search_many(capture, snapshots, bench.chips, starts)
+        candidates = [(0, t0, expected, ALL, True, None) for t0, expected in zip(starts, results)]
+
+        script.comment(f"capture queued behind a fill of {length} chips")
+        script.load(0, trial)
+        bench.write_job(before)
+        script.push()
+        bench.write_job(capture)
+        script.push()
+        script.wait_done(am.job_cycles(before, capture=False))
+        script.result(f"before{step}", [(0, am.SEEN_T0, am.Result(before.status()), 0x0000FFFD, False,
+                                         None)])
+        script.pop()
+        script.wait_done(am.job_cycles(capture))
+        script.result(f"queued{step}", candidates)
+        script.start_t0(bench.done)
+        script.pop()
+        bench.done += 2
+    bench.events()
+
+
 def race(bench, num_bands):
     """ABORT in every cycle around the end of a job gives exactly one result."""
     script = bench.script
@@ -465,8 +510,8 @@ def reset(bench, num_bands):
     bench.events()
 
 
-PARTS = {"queue": queue, "results": results, "race": race, "abort": abort, "reuse": reuse,
-         "reset": reset}
+PARTS = {"queue": queue, "results": results, "queued": queued, "race": race, "abort": abort,
+         "reuse": reuse, "reset": reset}
 
 
 def build(script, options):

@@ -31,17 +31,20 @@ def build(script, options):
     script.pop()
 
     # Every hypothesis of the code in one bin, then in two, on the held snapshot
+    # The one-bin job's powers are bin 0 of the two-bin job's
     t0 = am.CAPTURE_OFFSET
+    two_bins = am.Job.gold(code, reuse=True, doppler=capture.doppler, step=capture.step,
+                           bins=2, first=0, count=2 * code.length, tag=3)
+    table = am.powers(two_bins, snap_i, snap_q, chips)
+    one_bin = am.Job(**{**two_bins.__dict__, "bins": 1, "tag": 2})
     previous = capture
-    for bins, name in ((1, "one_bin"), (2, "two_bins")):
-        job = am.Job.gold(code, reuse=True, doppler=capture.doppler, step=capture.step,
-                          bins=bins, first=0, count=2 * code.length, tag=bins + 1)
+    for job, name, powers in ((one_bin, "one_bin", table[:1]), (two_bins, "two_bins", table)):
         script.job(job, previous)
         script.push()
         script.mark(name)
         script.wait_done(am.job_cycles(job, capture=False))
         script.lap(name)
-        expected = am.search(job, snap_i, snap_q, chips)
+        expected = am.peak_search(job, powers)
         script.result(name, [(0, t0, expected, am.MASK32, True, None)])
         script.pop()
         previous = job

@@ -13,7 +13,7 @@ module tb_acq_unit #(
 
   localparam int SEGMENT_MAX = 1 << 18;
   localparam int BUS_LIMIT = 32;
-  localparam int CANDIDATES_MAX = 8;
+  localparam int CANDIDATES_MAX = 64;
   localparam int PAIR_SAMPLES = 15;
   localparam longint SEEN_T0 = -1;
   localparam longint ZERO_T0 = -2;
@@ -228,10 +228,14 @@ module tb_acq_unit #(
   int unsigned full_count = 0;
   longint unsigned done_cycle = 0;
 
+  // Sample count of the latest tick at or before each ACQ_DONE cycle
+  longint unsigned done_ticks[$];
+
   always @(posedge clk) begin
     if (rst_n && acq_done) begin
       done_count <= done_count + 1;
       done_cycle <= cycle;
+      done_ticks.push_back(next_t - 1);
     end
     if (rst_n && acq_queue_full) begin
       full_count <= full_count + 1;
@@ -698,6 +702,21 @@ module tb_acq_unit #(
           end
           done_seen = done_count;
           $display("ABORT around the end of %s: %0d own results, %0d aborted", name, own, ended);
+        end
+
+        // A job that started after the result of ACQ_DONE event number (from 0)
+        // captures from the first pair boundary after the tick of its start
+        "start_t0": begin
+          void'($sscanf(line, "%s %d", command, count));
+          if (t0_seen % PAIR_SAMPLES != 0 || t0_seen <= done_ticks[count] ||
+              t0_seen > done_ticks[count] + PAIR_SAMPLES + 1) begin
+            fail($sformatf(
+                 "line %0d: T0 %0d of a job started after the tick of sample %0d",
+                 number,
+                 t0_seen,
+                 done_ticks[count]
+                 ));
+          end
         end
 
         "mark": begin
