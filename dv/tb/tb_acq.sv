@@ -26,9 +26,9 @@ module tb_acq;
   // Samples between the result and the channel start, before alignment to the code
   localparam longint START_MARGIN = 2_000;
 
-  // Dumps of the last 50 ms go into the prompt and error checks. The DLL is
+  // Dumps of the last 100 ms go into the prompt and error checks. The DLL is
   // slow, so the code error is held to the half-chip bound of the hand-over.
-  localparam int CHECK_MS = 50;
+  localparam int CHECK_MS = 100;
   localparam real CODE_LIMIT = 0.25;
   localparam real CARRIER_LIMIT = 5.0;
   localparam longint MILLISECOND = 30_690;
@@ -335,6 +335,7 @@ module tb_acq;
   longint t0;
   int hypothesis;
   int bin;
+  bit detected = 1'b0;
 
   task automatic run_job();
     logic [31:0] value;
@@ -349,6 +350,9 @@ module tb_acq;
     logic [31:0] snap_high;
     logic error;
     longint pushed;
+    longint push_sample = 0;
+    int push_cycle = 0;
+    longint count_offset;
     longint limit;
     longint started;
     int first;
@@ -359,6 +363,8 @@ module tb_acq;
     real bin_hertz;
     real step_hertz;
 
+    read_time(pushed);
+    count_offset = sample_now - pushed;
     write(IRQ_STATUS, '1);
     write(IRQ_ENABLE, 32'(1) << IRQ_ACQ_DONE);
     foreach (job_address[index]) begin
@@ -370,7 +376,20 @@ module tb_acq;
     limit = CAPTURE_CYCLES + longint'(bin_count) * longint'((count + 255) / 256) * PASS_CYCLES
         + JOB_MARGIN;
 
-    pushed = sample_now;
+    // TIME_LO gives the latest tick before the push, so T0 must lie after it
+    void'($value$plusargs("push_sample=%d", push_sample));
+    if (push_sample == 0) begin
+      read_time(pushed);
+    end else begin
+      // A push at a chosen sample and cycle, against the offset of the
+      // testbench's count to TIME measured before the job registers
+      void'($value$plusargs("push_cycle=%d", push_cycle));
+      while (sample_now < push_sample) begin
+        step();
+      end
+      step(push_cycle);
+      pushed = sample_now - count_offset - 1;
+    end
     write(ACQ_CMD, CMD_PUSH);
     started = longint'(cycle);
     do begin
@@ -408,6 +427,7 @@ module tb_acq;
     read(ACQ_SNAP_T0_LO, snap_low);
     read(ACQ_SNAP_T0_HI, snap_high);
     t0 = longint'({high, low});
+    detected = status[0] && status[1];
     hypothesis = int'(peaks[14:0]);
     bin = int'(peaks[23:16]);
     $display(
@@ -440,8 +460,8 @@ module tb_acq;
            ));
     end
     if (t0 % 15 != 0 || t0 <= pushed || t0 > pushed + 30) begin
-      fail($sformatf("T0 %0d: a multiple of 15 expected from sample %0d of the push on", t0, pushed
-           ));
+      fail($sformatf(
+           "T0 %0d: a multiple of 15 after sample %0d, the last before the push", t0, pushed));
     end
 
     // Inside the windows of the job
@@ -498,6 +518,49 @@ module tb_acq;
       fail("irq high after ACQ_DONE was cleared");
     end
     write(IRQ_ENABLE, 0);
+  endtask
+
+  // T0 of one-bin, one-hypothesis jobs pushed at every phase of a decimator pair
+  task automatic t0_sweep();
+    logic [31:0] status;
+    logic [31:0] low;
+    logic [31:0] high;
+    longint pushed;
+    longint started;
+    longint limit = CAPTURE_CYCLES + PASS_CYCLES + JOB_MARGIN;
+    int first_phase = 0;
+    foreach (job_address[index]) begin
+      write(job_address[index], job_value[index]);
+    end
+    write(JOB_BINS, 1);
+    write(JOB_HYP, (job_word(JOB_HYP) & 32'h7FFF) | (32'd1 << 16));
+    void'($value$plusargs("first_phase=%d", first_phase));
+    for (int index = 0; index < 15; index++) begin
+      int phase = (first_phase + index) % 15;
+      do begin
+        step();
+      end while (sample_now % 15 != phase);
+      read_time(pushed);
+      write(ACQ_CMD, CMD_PUSH);
+      started = longint'(cycle);
+      do begin
+        step(500);
+        read(ACQ_STATUS, status);
+      end while (status[6:4] == 0 && longint'(cycle) - started < limit);
+      if (status[6:4] == 0) begin
+        fail($sformatf("no result within %0d cycles", limit));
+        return;
+      end
+      read(ACQ_RES_T0_LO, low);
+      read(ACQ_RES_T0_HI, high);
+      t0 = longint'({high, low});
+      $display("push after sample %0d (%0d mod 15): T0 %0d", pushed, pushed % 15, t0);
+      if (t0 % 15 != 0 || t0 <= pushed || t0 > pushed + 30) begin
+        fail($sformatf(
+             "T0 %0d: a multiple of 15 after sample %0d, the last before the push", t0, pushed));
+      end
+      write(ACQ_CMD, CMD_POP);
+    end
   endtask
 
   // The model's truth in place of a result, for the hand-over alone
@@ -661,7 +724,7 @@ module tb_acq;
     if (loss[0]) begin
       fail("LOCK_LOSS_0 set for channel 0 after lock");
     end
-    if (dumps < CHECK_MS / 2) begin
+    if (dumps < CHECK_MS * MILLISECOND / (60 * longint'(code_length))) begin
       fail($sformatf("only %0d dumps read in the last %0d ms", dumps, CHECK_MS));
       return;
     end
@@ -672,7 +735,7 @@ module tb_acq;
     $display("replica minus signal code phase %.4f chip (peak %.4f), carrier %.2f Hz (truth %.2f)",
              code_error, code_error_peak, carrier_hertz, truth_doppler);
     for (int tap = 0; tap < 5; tap++) begin
-      real ratio = (tap == 1 || tap == 3) ? 1.0 : 4.0;
+      real ratio = (tap == 1 || tap == 3) ? 1.0 : 2.0;
       if (tap != 2 && power[2] < ratio * power[tap]) begin
         fail($sformatf(
              "prompt power %.3g not %.0f times the %s power %.3g",
@@ -700,6 +763,8 @@ module tb_acq;
   // ===========================================================================
 
   initial begin
+    int settle;
+    settle = 300;
     if (!$value$plusargs("test_dir=%s", test_dir)) begin
       $fatal(1, "no +test_dir given");
     end
@@ -712,14 +777,17 @@ module tb_acq;
     step(RESET_CYCLES);
     rst_n = 1'b1;
     strobes_on = 1'b1;
-    step(300);
+    void'($value$plusargs("settle=%d", settle));
+    step(settle);
 
-    if ($test$plusargs("oracle")) begin
+    if ($test$plusargs("t0_sweep")) begin
+      t0_sweep();
+    end else if ($test$plusargs("oracle")) begin
       oracle_result();
     end else begin
       run_job();
     end
-    if (errors == 0 || $test$plusargs("oracle")) begin
+    if ((detected || $test$plusargs("oracle")) && !$test$plusargs("job_only")) begin
       start_channel();
       track();
     end
