@@ -210,6 +210,61 @@ def queue(bench, num_bands):
     script.read(am.ACQ_STATUS, status(snap_valid=True))
     bench.events()
 
+    script.comment("command bits in one write act in order, and a refused write has no effect")
+    valid = short_jobs[0]
+    invalid = am.Job(**{**valid.__dict__, "bins": 0})
+    bench.write_job(valid)
+    script.write(am.ACQ_CMD, am.CMD_PUSH | am.CMD_POP, error=True)
+    script.read(am.ACQ_STATUS, status(snap_valid=True))
+    script.write(am.ACQ_CMD, am.CMD_PUSH)
+    bench.done += 1
+    script.wait_done(am.job_cycles(valid, capture=False))
+    script.read(am.ACQ_STATUS, status(results=1, snap_valid=True))
+    bench.write_job(invalid)
+    script.write(am.ACQ_CMD, am.CMD_PUSH | am.CMD_POP, error=True)
+    script.read(am.ACQ_STATUS, status(results=1, snap_valid=True))
+    bench.write_job(long_job)
+    script.push()
+    bench.write_job(invalid)
+    script.write(am.ACQ_CMD, am.CMD_ABORT | am.CMD_PUSH, error=True)
+    script.idle(100)
+    script.read(am.ACQ_STATUS, status(results=1, busy=True, snap_valid=True))
+    bench.events()
+
+    script.comment("ABORT and POP in one write: the old result leaves, the ABORTED one enters")
+    script.write(am.ACQ_CMD, am.CMD_ABORT | am.CMD_POP)
+    bench.done += 1
+    script.wait_done(1000)
+    script.read(am.ACQ_STATUS, status(results=1, snap_valid=True))
+    bench.expect_aborted("aborted_after_pop", long_job)
+    script.pop()
+
+    script.comment("PUSH and POP in one write: both act")
+    bench.write_job(valid)
+    script.push()
+    bench.done += 1
+    script.wait_done(am.job_cycles(valid, capture=False))
+    second = bench.job(reuse=True, first=3077, tag=0x30)
+    bench.write_job(second)
+    script.write(am.ACQ_CMD, am.CMD_PUSH | am.CMD_POP)
+    bench.done += 1
+    script.wait_done(am.job_cycles(second, capture=False))
+    script.read(am.ACQ_STATUS, status(results=1, snap_valid=True))
+    bench.expect_reuse("pushed_with_pop", second)
+    script.pop()
+    for offset in range(am.ACQ_RES_STATUS, am.ACQ_RES_T0_HI + 4, 4):
+        script.read(offset, 0)
+    bench.events()
+
+    script.comment("read-only registers refuse writes, unmapped offsets answer an error")
+    for offset in (am.ACQ_STATUS, am.ACQ_SNAP_T0_LO, am.ACQ_SNAP_T0_HI, am.ACQ_RES_STATUS,
+                   am.ACQ_RES_MAIN, am.ACQ_RES_T0_HI):
+        script.write(offset, ALL, error=True)
+    script.read(am.ACQ_STATUS, status(snap_valid=True))
+    for offset in (0x010, 0x01C, 0x04C, 0x05C, 0x07C, 0x100, 0xFFC):
+        script.read(offset, 0, error=True)
+        script.write(offset, ALL, error=True)
+
     script.comment("ABORT with no job running")
     bench.write_job(short_jobs[0])
     script.abort()
@@ -507,6 +562,20 @@ def reset(bench, num_bands):
 
     script.comment("jobs run normally after the reset")
     bench.capture("after_reset", bench.job(tag=0x45), bench.trial(0))
+    bench.events()
+
+    script.comment("reset during a memory fill with reads in flight")
+    memory = am.code_words(bench.chips, 500)
+    script.code(0, memory)
+    job = am.Job(**{**bench.job().__dict__, "memory": True, "base": 500, "reuse": True,
+                    "tag": 0x46})
+    bench.write_job(job)
+    script.push()
+    script.idle(30)
+    script.reset()
+    script.read(am.ACQ_STATUS, 0)
+    job.tag = 0x47
+    bench.capture("memory_after_reset", job, bench.trial(0))
     bench.events()
 
 

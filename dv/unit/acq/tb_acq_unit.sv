@@ -144,6 +144,12 @@ module tb_acq_unit #(
       fill_pipe_valid[stage] <= fill_pipe_valid[stage-1];
       fill_pipe_data[stage]  <= fill_pipe_data[stage-1];
     end
+    // The code SRAM shares the reset, so nothing arrives after one
+    if (!rst_n) begin
+      for (int stage = 1; stage < FILL_LATENCY; stage++) begin
+        fill_pipe_valid[stage] <= '0;
+      end
+    end
     for (int band = 0; band < NUM_BANDS; band++) begin
       fill_pipe_valid[0][band] <= rst_n && fill_bus.grant[band];
       fill_pipe_data[0][band]  <= code_memory[band][fill_bus.addr];
