@@ -483,6 +483,7 @@ class Script:
         self.num_bands = num_bands
         self.lines = []
         self.segments = 0
+        self.stretch = 1.0
 
     def line(self, text):
         self.lines.append(text)
@@ -544,7 +545,12 @@ class Script:
         self.line("recover")
 
     def wait_done(self, cycles):
-        self.line(f"wait_done {cycles}")
+        self.line(f"wait_done {int(cycles * self.stretch)}")
+
+    def gaps(self, every, cycles):
+        """Strobe gaps of cycles more cycles after every every-th strobe."""
+        self.stretch = 1.0 + cycles / (3.0 * every) + 0.02
+        self.line(f"gaps {every} {cycles}")
 
     def events(self, done, full):
         self.line(f"events {done} {full}")

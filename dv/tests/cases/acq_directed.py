@@ -126,7 +126,10 @@ def memory_code(script, code):
 
 def build(script, options):
     code = giove.code("l1b")
-    script.limit(6_000_000)
+    script.limit(8_000_000)
+    if "gaps" in options:
+        every, cycles = options["gaps"].split(":")
+        script.gaps(int(every), int(cycles))
     for quarter in (1, 2, 3):
         sign_change(script, code, quarter)
     wrap_halfway(script, code, boc=True)

@@ -182,7 +182,10 @@ module tb_acq_unit #(
   longint unsigned segment_base[NUM_BANDS];
 
   longint unsigned next_t = 0;
-  int unsigned strobe_phase = 0;
+  int unsigned until_strobe = 3;
+  int unsigned strobes = 0;
+  int unsigned gap_every = 0;
+  int unsigned gap_cycles = 0;
 
   initial begin
     for (int band = 0; band < NUM_BANDS; band++) begin
@@ -202,9 +205,16 @@ module tb_acq_unit #(
     end
   end
 
+  // Every gap_every-th strobe is followed by gap_cycles more cycles, a gap
+  // the front end must take as legal
   always @(negedge clk) begin
-    strobe_phase = (strobe_phase + 1) % 3;
-    if (strobe_phase == 0) begin
+    until_strobe--;
+    if (until_strobe == 0) begin
+      strobes++;
+      until_strobe = 3;
+      if (gap_every != 0 && strobes % gap_every == 0) begin
+        until_strobe += gap_cycles;
+      end
       fe_strobe = '1;
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (segment_pending[band] && rst_n && next_t % PAIR_SAMPLES == 0) begin
@@ -531,6 +541,12 @@ module tb_acq_unit #(
             segment_active[index] = 1'b0;
           end
           rst_n <= 1'b1;
+        end
+
+        "gaps": begin
+          void'($sscanf(line, "%s %d %d", command, count, limit));
+          gap_every  = int'(count);
+          gap_cycles = int'(limit);
         end
 
         "idle": begin
