@@ -567,6 +567,26 @@ class Script:
         """The last result's T0 follows the start after ACQ_DONE event number event."""
         self.line(f"start_t0 {event}")
 
+    def tag_result(self, tag, expected):
+        """The own result of the job with this tag, for random traffic."""
+        self.line(f"tag_result {tag} {expected.status & MASK32:08x} {expected.main} "
+                  f"{expected.second} {expected.hyp_word:08x} {expected.second_hyp:08x}")
+
+    def push_any(self):
+        self.line("push_any")
+
+    def pop_any(self):
+        self.line("pop_any")
+
+    def drain(self, cycles):
+        self.line(f"drain {cycles}")
+
+    def tally_start(self):
+        self.line("tally_start")
+
+    def tally(self):
+        self.line("tally")
+
     def mark(self, name):
         self.line(f"mark {name}")
 

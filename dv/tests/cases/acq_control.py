@@ -389,6 +389,46 @@ def queued(bench, num_bands):
     bench.events()
 
 
+def traffic(bench, num_bands):
+    """Random pushes, pops, aborts and resets on a held snapshot, checked by tag."""
+    script = bench.script
+    rng = np.random.default_rng(8000 + num_bands)
+    bench.capture("capture", bench.job(tag=0xFFFF), bench.trial(0))
+    snap = bench.held
+
+    # Powers do not depend on the window, so one table per replica serves every job
+    widest = {boc: bench.job(reuse=True, first=2900, count=700, bins=2, boc=boc)
+              for boc in (False, True)}
+    tables = {boc: am.powers(job, *am.snapshot(snap[1].i_codes, snap[1].q_codes,
+                                                am.CAPTURE_OFFSET, snap[2]), bench.chips)
+              for boc, job in widest.items()}
+    script.tally_start()
+    tag = 0
+    for step in range(300):
+        draw = rng.uniform()
+        if draw < 0.45:
+            job = bench.job(reuse=True, first=int(rng.integers(2900, 3300)),
+                            count=int(rng.integers(1, 300)), bins=int(rng.integers(1, 3)),
+                            boc=bool(rng.integers(0, 2)), tag=tag)
+            start = job.first - 2900
+            table = tables[job.boc][:job.bins, start:start + job.count]
+            script.tag_result(tag, am.peak_search(job, table))
+            bench.write_job(job)
+            script.push_any()
+            tag += 1
+        elif draw < 0.75:
+            script.pop_any()
+        elif draw < 0.80:
+            script.abort()
+        elif draw < 0.802:
+            script.reset(int(rng.integers(1, 20)))
+            bench.capture(f"capture{step}", bench.job(tag=0xFFFF), snap[1])
+            script.tally_start()
+        script.idle(int(rng.integers(0, 12_000)))
+    script.drain(2_000_000)
+    script.tally()
+
+
 def race(bench, num_bands):
     """ABORT in every cycle around the end of a job gives exactly one result."""
     script = bench.script
@@ -580,7 +620,7 @@ def reset(bench, num_bands):
 
 
 PARTS = {"queue": queue, "results": results, "queued": queued, "race": race, "abort": abort,
-         "reuse": reuse, "reset": reset}
+         "reuse": reuse, "reset": reset, "traffic": traffic}
 
 
 def build(script, options):

@@ -176,6 +176,11 @@ module tb_acq_unit #(
   // model can place the capture relative to the segment's first sample.
 
   logic [7:0] segment[NUM_BANDS][SEGMENT_MAX];
+
+  // Memory files are read into a whole array and copied, because Verilator
+  // refuses $readmemh into one band of a two-dimensional array.
+  logic [7:0] segment_load[SEGMENT_MAX];
+  logic [CODE_WORD_W-1:0] code_load[1 << CODE_ADDR_W];
   int unsigned segment_length[NUM_BANDS];
   logic segment_pending[NUM_BANDS];
   logic segment_active[NUM_BANDS];
@@ -334,6 +339,24 @@ module tb_acq_unit #(
   int unsigned noise_trials = 0;
   int unsigned noise_detections = 0;
 
+  // Random traffic: the expected result of every tag, the tags seen in order
+  typedef struct {
+    logic [31:0] status;
+    logic [31:0] main_power;
+    logic [31:0] second_power;
+    logic [31:0] hyp;
+    logic [31:0] second_hyp;
+  } tag_result_t;
+
+  tag_result_t by_tag[int];
+  int last_tag = -1;
+  int unsigned popped = 0;
+  int unsigned own_results = 0;
+  int unsigned aborted_results = 0;
+  int unsigned refused_pushes = 0;
+  int unsigned done_base = 0;
+  int unsigned full_base = 0;
+
   longint unsigned t0_seen = 0;
   longint laps[string];
   longint marks[string];
@@ -491,6 +514,86 @@ module tb_acq_unit #(
     end
   endtask
 
+  // Pops the oldest result if there is one. It must be its tag's own result or
+  // its ABORTED form, and tags come in push order, each at most once.
+  task automatic pop_checked(int number);
+    logic [31:0] value, status, main_power, second_power, hyp, second_hyp, t0_low, t0_high;
+    logic [31:0] aborted_status;
+    logic err;
+    int tag;
+
+    read_register(STATUS, value);
+    if (value[6:4] == 0) begin
+      return;
+    end
+    read_register(RES_STATUS, status);
+    read_register(RES_MAIN, main_power);
+    read_register(RES_SECOND, second_power);
+    read_register(RES_HYP, hyp);
+    read_register(RES_SECOND_HYP, second_hyp);
+    read_register(RES_T0_LO, t0_low);
+    read_register(RES_T0_HI, t0_high);
+    bus(1'b1, CMD, 32'h4, 4'hF, value, err);
+    if (err) begin
+      fail($sformatf("line %0d: POP refused with a result held", number));
+    end
+    popped++;
+
+    tag = int'(status[31:16]);
+    if (!by_tag.exists(tag)) begin
+      fail($sformatf("line %0d: result of tag %0d, never pushed", number, tag));
+      return;
+    end
+    if (tag <= last_tag) begin
+      fail($sformatf("line %0d: result of tag %0d after tag %0d", number, tag, last_tag));
+    end
+    last_tag = tag;
+    aborted_status = {by_tag[tag].status[31:3], 3'b101};
+    if (status[2]) begin
+      aborted_results++;
+      if ({status, main_power, second_power, hyp, second_hyp, t0_low, t0_high} !==
+          {aborted_status, 192'h0}) begin
+        fail($sformatf(
+             "line %0d: ABORTED result of tag %0d is %08h %0d %0d %08h %08h %08h%08h",
+             number,
+             tag,
+             status,
+             main_power,
+             second_power,
+             hyp,
+             second_hyp,
+             t0_high,
+             t0_low
+             ));
+      end
+    end else begin
+      own_results++;
+      if ({status, main_power, second_power, hyp, second_hyp} !== {
+          by_tag[tag].status,
+          by_tag[tag].main_power,
+          by_tag[tag].second_power,
+          by_tag[tag].hyp,
+          by_tag[tag].second_hyp
+      }) begin
+        fail($sformatf(
+             "line %0d: result of tag %0d is %08h %0d %0d %08h %08h, expected %08h %0d %0d %08h %08h",
+             number,
+             tag,
+             status,
+             main_power,
+             second_power,
+             hyp,
+             second_hyp,
+             by_tag[tag].status,
+             by_tag[tag].main_power,
+             by_tag[tag].second_power,
+             by_tag[tag].hyp,
+             by_tag[tag].second_hyp
+             ));
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Command script
   // ===========================================================================
@@ -540,6 +643,8 @@ module tb_acq_unit #(
           for (int index = 0; index < NUM_BANDS; index++) begin
             segment_active[index] = 1'b0;
           end
+          done_base = done_count - popped;
+          done_seen = done_count;
           rst_n <= 1'b1;
         end
 
@@ -559,17 +664,21 @@ module tb_acq_unit #(
           if (length > SEGMENT_MAX) begin
             $fatal(1, "segment of %0d samples is longer than %0d", length, SEGMENT_MAX);
           end
-          segment_active[band]  = 1'b0;
+          segment_active[band] = 1'b0;
           segment_pending[band] = 1'b0;
-          $readmemh({test_dir, "/", file}, segment[band], 0, int'(length) - 1);
-          segment_length[band]  = int'(length);
+          segment_load = segment[band];
+          $readmemh({test_dir, "/", file}, segment_load, 0, int'(length) - 1);
+          segment[band] = segment_load;
+          segment_length[band] = int'(length);
           segment_pending[band] = 1'b1;
           while (segment_pending[band]) @(posedge clk);
         end
 
         "code": begin
           void'($sscanf(line, "%s %d %s", command, band, file));
-          $readmemh({test_dir, "/", file}, code_memory[band]);
+          code_load = code_memory[band];
+          $readmemh({test_dir, "/", file}, code_load);
+          code_memory[band] = code_load;
         end
 
         "fill_hold": begin
@@ -737,6 +846,79 @@ module tb_acq_unit #(
                  number,
                  t0_seen,
                  done_ticks[count]
+                 ));
+          end
+        end
+
+        "tag_result": begin
+          tag_result_t entry;
+          int tag;
+          void'($sscanf(
+              line,
+              "%s %d %h %d %d %h %h",
+              command,
+              tag,
+              entry.status,
+              entry.main_power,
+              entry.second_power,
+              entry.hyp,
+              entry.second_hyp
+          ));
+          by_tag[tag] = entry;
+        end
+
+        "push_any": begin
+          bus(1'b1, CMD, 32'h1, 4'hF, rdata, err);
+          refused_pushes += err;
+        end
+
+        "pop_any": begin
+          pop_checked(number);
+        end
+
+        // Waits until the engine is idle with no job waiting, then pops all
+        "drain": begin
+          void'($sscanf(line, "%s %d", command, limit));
+          count = 0;
+          forever begin
+            read_register(STATUS, value);
+            if (value[8] == 1'b0 && value[2:0] == 0) begin
+              break;
+            end
+            if (count > limit) begin
+              fail($sformatf(
+                   "line %0d: still busy after %0d cycles, status %08h", number, count, value));
+              break;
+            end
+            repeat (POLL_CYCLES) @(posedge clk);
+            count += POLL_CYCLES;
+          end
+          repeat (value[6:4]) pop_checked(number);
+        end
+
+        "tally_start": begin
+          done_base = done_count - popped;
+          full_base = full_count - refused_pushes;
+        end
+
+        // Every result written was popped, and every refused push was counted
+        "tally": begin
+          $display("random traffic: %0d own results, %0d aborted, %0d pushes refused", own_results,
+                   aborted_results, refused_pushes);
+          if (done_count - done_base != popped) begin
+            fail($sformatf(
+                 "line %0d: %0d ACQ_DONE events, %0d results popped",
+                 number,
+                 done_count - done_base,
+                 popped
+                 ));
+          end
+          if (full_count - full_base != refused_pushes) begin
+            fail($sformatf(
+                 "line %0d: %0d ACQ_QUEUE_FULL events, %0d pushes refused",
+                 number,
+                 full_count - full_base,
+                 refused_pushes
                  ));
           end
         end
