@@ -50,6 +50,9 @@ BACKDOOR_INJECT_STOP = 5
 BACKDOOR_WATCH = 6
 WORD_MASK = (1 << 72) - 1
 
+# Samples before a start in which a memory code may fetch its first words
+ARM_WINDOW = 20000
+
 # Strobe script events
 STROBE_GAP = 1
 STROBE_FAULT = 2
@@ -217,9 +220,13 @@ class Scenario:
         self.write(time, code_word_address(band, word), data & model.MASK32, expect_ok=True)
         self.write(time + 1, code_word_address(band, word, True), data >> 32, expect_ok=True)
 
-    def load_code(self, time, band, base, chips, spacing=4):
-        """Writes a memory code word by word, one APB write every spacing / 2 samples."""
-        for index, data in enumerate(model.chip_words(chips)):
+    def load_code(self, time, band, base, chips, spacing=4, tail=0):
+        """Writes a memory code word by word, one APB write every spacing / 2 samples.
+        The bits of the last word past the code hold tail, which no generator reads."""
+        words = model.chip_words(chips)
+        used = len(chips) - model.CODE_WORD_CHIPS * (len(words) - 1)
+        words[-1] |= (tail << used) & ((1 << 64) - 1)
+        for index, data in enumerate(words):
             self.write(time, code_word_address(band, base + index), data & model.MASK32,
                        expect_ok=True)
             self.write(time + spacing // 2, code_word_address(band, base + index, True),
@@ -574,18 +581,23 @@ def chip_times(channel, chips):
 def fetch_windows(channel, generator, word, until, pad=40):
     """Sample ranges in which a generator fetches word, from its start up to sample until.
 
-    Word j of a code (j from 2 on) is fetched once per code period, between the
-    generator entering word j - 1 and its need of word j. The generator runs two
-    chips ahead of the prompt, and pad covers that and the wait for the arbiter.
+    Word B is fetched once after the arm, and word B + 1 after the arm and again
+    at every wrap. Word B + j (j from 2 on) is fetched once per code period,
+    between the generator entering word B + j - 1 and its need of word B + j.
+    The generator runs two chips ahead of the prompt, and pad covers that and
+    the wait for the arbiter. The window after the arm ends at the start.
     """
     index = word - generator.base
-    if not 2 <= index < code_words_needed(generator.length):
-        raise AssertionError(f"word {word} is not a steady word of its code")
-    chip_samples = 3 if channel.config.base_rate > (1 << 30) else 30
+    if not 0 <= index < code_words_needed(generator.length):
+        raise AssertionError(f"word {word} is not a word of its code")
+    config = channel.config
+    windows = [(config.start - ARM_WINDOW, config.start)] if index < 2 else []
+    if index == 0:
+        return windows
+    chip_samples = 3 if config.base_rate > (1 << 30) else 30
     first = model.CODE_WORD_CHIPS * (index - 1)
-    known = len(channel.boundaries) * channel.config.epochs * channel.config.reference().length
-    windows = []
-    period = 0
+    known = len(channel.boundaries) * config.epochs * config.reference().length
+    period = 1 if index == 1 else 0
     while True:
         begin = period * generator.length + first
         if begin + model.CODE_WORD_CHIPS > known:

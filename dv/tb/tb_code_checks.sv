@@ -35,6 +35,9 @@ module tb_code_checks
   // A completed word write must be in the array this many cycles later
   localparam int WRITE_SETTLE = 4;
 
+  // Forwarded accesses complete within this many cycles of their setup cycle
+  localparam int FORWARD_LIMIT = 32;
+
   // Backdoor script operations (scenario.py writes the same numbers)
   localparam int OP_FLIP = 1;
   localparam int OP_PEEK = 2;
@@ -121,6 +124,43 @@ module tb_code_checks
   function automatic bit due(int seg, longint unsigned time_stamp);
     return tb_top.segment > seg || (tb_top.segment == seg && tb_top.issued >= time_stamp);
   endfunction
+
+  // ===========================================================================
+  // APB latency of the code SRAM blocks
+  // ===========================================================================
+
+  bit transfer_open = 1'b0;
+  longint unsigned setup_cycle = 0;
+  int unsigned forward_worst = 0;
+  int unsigned forward_count = 0;
+
+  function automatic bit code_address(logic [APB_ADDR_W-1:0] address);
+    return (address >= ADDR_CODE_CTRL
+            && address < ADDR_CODE_CTRL + APB_ADDR_W'(NUM_BANDS) * CONTROL_STRIDE)
+        || (address >= ADDR_CODE_RAM
+            && address < ADDR_CODE_RAM + APB_ADDR_W'(NUM_BANDS) * CODE_RAM_STRIDE);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      transfer_open = 1'b0;
+    end else if (psel && !penable) begin
+      transfer_open = 1'b1;
+      setup_cycle = cycle;
+    end else if (psel && penable && pready && transfer_open) begin
+      transfer_open = 1'b0;
+      if (code_address(paddr)) begin
+        forward_count++;
+        if (cycle - setup_cycle > forward_worst) begin
+          forward_worst = int'(cycle - setup_cycle);
+        end
+        if (cycle - setup_cycle > FORWARD_LIMIT) begin
+          tb_top.fail($sformatf("code SRAM access to %05x took %0d cycles", paddr,
+                                cycle - setup_cycle));
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // One checker per band
@@ -279,7 +319,9 @@ module tb_code_checks
     // completed at edge E (scrub_written holds E - 1). The read of word first
     // is then granted in cycle E + (first + 1) * spacing, its write-back in the
     // third cycle after it, and the array changes at the edge that ends that
-    // cycle, five cycles after scrub_written counts from.
+    // cycle, five cycles after scrub_written counts from. The specification
+    // does not say whether the interval counts from cycle E or from the last
+    // cycle of the access, so one cycle earlier is also taken.
     task automatic watch(int first, int last, int spacing, bit meet, bit from_write,
                          longint unsigned stamp);
       longint unsigned repaired[$];
@@ -302,7 +344,7 @@ module tb_code_checks
       end
       if (from_write) begin
         longint expected = longint'(scrub_written) + longint'(spacing) * (first + 1) + 5;
-        if (longint'(repaired[0]) != expected) begin
+        if (longint'(repaired[0]) != expected && longint'(repaired[0]) != expected - 1) begin
           fail($sformatf("word %0d repaired %0d cycles after the CODE_SCRUB write, expected %0d",
                          first, repaired[0] - scrub_written, expected - longint'(scrub_written)));
         end
@@ -414,6 +456,8 @@ module tb_code_checks
   end
 
   final begin
+    $display("code SRAM: %0d accesses, slowest %0d cycles (limit %0d)", forward_count,
+             forward_worst, FORWARD_LIMIT);
     if (open_ops != 0) begin
       $error("code SRAM: %0d backdoor operations never ran", open_ops);
     end

@@ -163,6 +163,8 @@ def build(num_bands):
     scenario.write(time + 2, 0x020, 1 << model.IRQ_ECC_SINGLE, expect_ok=True)
     scenario.read(time + 3, sc.code_control(BAND, model.CODE_ECC_SINGLE), 0, 0xFFFF)
     scenario.read(time + 4, 0x020, 0, 1 << model.IRQ_ECC_SINGLE)
+    scenario.write(time + 4, 0x024, 1 << model.IRQ_ECC_SINGLE, expect_ok=True)
+    scenario.irq(time + 4, 0)
     scenario.read(time + 5, sc.code_control(BAND, model.CODE_SCRUB_ADDR), 0, 0xFFF)
     scenario.write(time + 6, sc.code_control(BAND, model.CODE_SCRUB), SCRUB_INTERVAL,
                    expect_ok=True)
@@ -171,6 +173,9 @@ def build(num_bands):
     time = code_status(scenario, time + 1, single=len(repaired), double=0,
                        single_address=repaired[-1])
     scenario.read(time, 0x020, 1 << model.IRQ_ECC_SINGLE, 1 << model.IRQ_ECC_SINGLE)
+    scenario.irq(time, 1)
+    scenario.write(time, 0x024, 0, expect_ok=True)
+    scenario.irq(time, 0)
     for word in repaired:
         scenario.peek(time + 1, BAND, word)
     scenario.check_words(time + 2, BAND, 0, model.CODE_WORDS - 1)
@@ -196,30 +201,41 @@ def build(num_bands):
     code_status(scenario, time + 2, double=1, double_address=spare)
     scenario.read(time + 4, 0x020, 1 << model.IRQ_ECC_DOUBLE, 1 << model.IRQ_ECC_DOUBLE)
 
-    # Channel 3 starts on codes read as they are, one chip wrong in each
+    # Channel 3 starts on codes read as they are, with double errors in steady
+    # words of both codes and in the data code's first word, which is read once
+    # after the arm. A single error in the pilot's second word is read after the
+    # arm and again at every wrap.
     pilot3, data3 = bases(3)
-    doubles = {pilot3 + 20: [5, 70], data3 + 77: [10, 65]}
+    doubles = {pilot3 + 20: [5, 70], data3 + 77: [10, 65], data3: [2, 64]}
+    second = pilot3 + 1
     time += 10
     for word, bits in doubles.items():
         scenario.flip(time, BAND, word, bits)
+    scenario.flip(time, BAND, second, [33])
     time, commit = scenario.commit(time + 1, BAND, 3, model.START, tracks[3].config)
-    for generator, code, word, bit in ((commit.config.pilot, codes[3][0], pilot3 + 20, 5),
-                                       (commit.config.data, codes[3][1], data3 + 77, 10)):
+    for generator, code, chips in ((commit.config.pilot, codes[3][0], [64 * 20 + 5]),
+                                   (commit.config.data, codes[3][1], [2, 64 * 77 + 10])):
         wrong = np.flatnonzero(generator.chips() != code.chips)
-        if wrong.tolist() != [64 * (word - generator.base) + bit]:
-            raise AssertionError(f"word {word}: the model reads chips {wrong} wrong")
+        if wrong.tolist() != chips:
+            raise AssertionError(f"the model reads chips {wrong} wrong, not {chips}")
     scenario.wait_commit(time + 450, BAND)
     if time + 500 > third_start:
         raise AssertionError("the double flips overrun channel 3's start")
     three = scenario.channel(BAND, 3)
     three.advance(end)
+    config = three.config
     windows = {word: sc.fetch_windows(three, generator, word, horizon)
-               for word, generator in zip(doubles, (three.config.pilot, three.config.data))}
-    every = windows[pilot3 + 20] + windows[data3 + 77]
+               for word, generator in zip(doubles, (config.pilot, config.data, config.data))}
+    second_windows = sc.fetch_windows(three, config.pilot, second, horizon)
+    every = sum(windows.values(), []) + second_windows
     read_time = sc.quiet_read_time(every, third_start + 4 * PERIOD, scenario.slack + 20)
     reads = sum(sc.count_before(found, read_time, scenario.slack) for found in windows.values())
-    code_status(scenario, read_time, single=len(repaired), double=1 + reads,
-                double_address=latest(windows, read_time))
+    second_reads = sc.count_before(second_windows, read_time, scenario.slack)
+    if second_reads < 4:
+        raise AssertionError(f"{second_reads} reads of the second word")
+    code_status(scenario, read_time, single=len(repaired) + second_reads, double=1 + reads,
+                double_address=latest({word: windows[word] for word in (pilot3 + 20, data3 + 77)},
+                                      read_time))
     scenario.read(read_time + 5, sc.code_control(BAND, model.CODE_UNDERRUN), 0, 0xFFFFFF)
     scenario.read(read_time + 6, 0x020, 0, 1 << model.IRQ_CODE_UNDERRUN)
 
@@ -228,7 +244,7 @@ def build(num_bands):
     scenario.write_partial(read_time + 7, clear, 2, 0xE, expect_ok=True)
     code_status(scenario, read_time + 8, double=1 + reads)
     scenario.write(read_time + 9, clear, 2, expect_ok=True)
-    code_status(scenario, read_time + 10, single=len(repaired), double=0)
+    code_status(scenario, read_time + 10, single=len(repaired) + second_reads, double=0)
 
     scenario.end(end)
     for channel in range(CHANNELS):

@@ -16,6 +16,9 @@ START_STEP = 700
 INTEGRATIONS = 6
 SEED = 61
 
+# Bits past the end of each code in its last word, which must never be read
+TAIL = 0x0F1E_2D3C_4B5A_6978
+
 # 1.023 Mcps codes around one and two words, each with the fewest epochs that
 # make an integration of at least 1 ms. A code of at most 64 chips is fetched
 # once and never again.
@@ -83,8 +86,8 @@ def build(num_bands):
         scenario.wait_code_ready(time, BAND)
         time += 100
         for index, (pilot, data) in enumerate(codes):
-            time = scenario.load_code(time, BAND, bases[index][0], pilot.chips)
-            time = scenario.load_code(time, BAND, bases[index][1], data.chips)
+            time = scenario.load_code(time, BAND, bases[index][0], pilot.chips, tail=TAIL)
+            time = scenario.load_code(time, BAND, bases[index][1], data.chips, tail=~TAIL)
         return time
 
     # Codes, then one channel a length

@@ -16,6 +16,9 @@ INTEGRATIONS = 5
 LOAD_START = 1500
 SEED = 7
 
+# Bits past the end of each code in its last word, which must never be read
+TAIL = 0x5A3C_96E1_A5C3_691E
+
 
 def channel_length(index, lengths):
     return lengths[index % len(lengths)]
@@ -58,8 +61,8 @@ def build_case(num_bands, lengths=LENGTHS, epochs=EPOCHS, words=WORDS_PER_CODE,
     time = LOAD_START
     for index, (_, pilot, data) in enumerate(tracks):
         pilot_base, data_base = bases(index, words)
-        time = scenario.load_code(time, band, pilot_base, pilot.chips)
-        time = scenario.load_code(time, band, data_base, data.chips)
+        time = scenario.load_code(time, band, pilot_base, pilot.chips, tail=TAIL)
+        time = scenario.load_code(time, band, data_base, data.chips, tail=~TAIL)
 
     # Words read back across the map, the last words of each code among them
     for index in range(0, model.CHANNELS, 5):
