@@ -967,6 +967,9 @@ module tb_acq_unit #(
               entry.true_bin_milli
           ));
           entry.truth = truth_e'(truth_value);
+          if (candidate_count >= CANDIDATES_MAX) begin
+            $fatal(1, "line %0d: more than %0d candidates", number, CANDIDATES_MAX);
+          end
           candidates[candidate_count] = entry;
         end
 
