@@ -119,13 +119,18 @@ cycle in which no higher one asks.
 3. The acquisition engine.
 4. The scrubber.
 
-Nothing is granted during the clear after reset, in the two cycles after a
-scrub read, or in the cycle of a scrub write-back. A read granted in cycle
-``n`` delivers its corrected word in cycle ``n + 3``. On the acquisition
-port, ``grant[b]`` is high in the cycle in which the request held on
-``req[b]`` and ``addr`` is taken, and ``valid[b]`` is high with the word on
-``data[b]`` (chip ``i`` in bit ``i``) exactly three cycles later, so reads
-are delivered in the order granted.
+Nothing is granted during the clear after reset or in the three cycles after
+a scrub read. A grant in cycle ``n`` takes the array in cycle ``n + 1``, and
+a read delivers its corrected word in cycle ``n + 4``. The write-back of a
+scrub read granted in cycle ``n`` takes the array in cycle ``n + 4``. On the
+acquisition port, ``grant[b]`` is high in the
+cycle in which the request held on ``req[b]`` and ``addr`` is taken, and
+``valid[b]`` is high with the word on ``data[b]`` (chip ``i`` in bit ``i``)
+exactly four cycles later, so reads are delivered in the order granted.
+
+A window read is answered in the cycle its word is delivered. With the three
+locked cycles of a scrub read and one read of each of the 24 generators ahead
+of it, it is answered within 32 cycles of its request.
 
 A generator asks for one word at a time. It fetches word ``B`` into both its
 current word and its copy of the first word after the arm, then word

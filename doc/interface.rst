@@ -696,9 +696,9 @@ The scrubber reads one word every INTERVAL cycles, in address order with wrap,
 from word 0 after reset. The first scrub read is requested INTERVAL cycles
 after the write of CODE_SCRUB and each further one INTERVAL cycles after the
 previous scrub read, which is later when the scrub request waits for other
-accesses (Section 9). No other access is granted in the two cycles after a
+accesses (Section 9). No other access is granted in the three cycles after a
 scrub read. When the word has a single-bit error, the corrected word with
-fresh check bits is written back in the third cycle, so the read and its
+fresh check bits is written back at the end of them, so the read and its
 write-back form a locked pair that no other access can enter.
 
 A memory-code generator reads the code SRAM only while its channel is ARMED or

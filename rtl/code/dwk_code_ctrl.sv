@@ -204,22 +204,30 @@ module dwk_code_ctrl
   // ===========================================================================
   // The bus holds the request until the acknowledge, and drops it at the edge
   // that ends the acknowledge cycle, so neither path may start again while
-  // ack is high.
+  // ack is high. A window read answers in the cycle its word is delivered,
+  // which keeps the worst wait behind 24 generators within 32 cycles.
+  logic                  answered;
+  logic [APB_DATA_W-1:0] answer;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      served <= 1'b0;
-      ack    <= 1'b0;
-      err    <= 1'b0;
-      rdata  <= '0;
+      served   <= 1'b0;
+      answered <= 1'b0;
+      err      <= 1'b0;
+      answer   <= '0;
     end else begin
-      served <= host_grant || served && !ack;
-      ack    <= immediate || host_grant && host_write || host_valid;
-      err    <= immediate && !low_write && local_err;
-      if (host_valid) begin
-        rdata <= high ? read_data[CODE_WORD_W-1:APB_DATA_W] : read_data[APB_DATA_W-1:0];
-      end else begin
-        rdata <= (immediate && !code_regs.write && !local_err) ? local_rdata : '0;
-      end
+      served   <= host_grant || served && !ack;
+      answered <= immediate || host_grant && host_write;
+      err      <= immediate && !low_write && local_err;
+      answer   <= (immediate && !code_regs.write && !local_err) ? local_rdata : '0;
+    end
+  end
+
+  always_comb begin
+    ack   = answered || host_valid;
+    rdata = answer;
+    if (host_valid) begin
+      rdata = high ? read_data[CODE_WORD_W-1:APB_DATA_W] : read_data[APB_DATA_W-1:0];
     end
   end
 

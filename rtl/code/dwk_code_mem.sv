@@ -45,47 +45,54 @@ module dwk_code_mem
   logic                    need_first;
   logic                    need_next;
 
-  // One fetch at a time
+  // One fetch at a time, so the request fields also describe the fetch in
+  // flight until the next request is raised
+  logic                    raise;
   logic                    request_first;
   logic [WORD_INDEX_W-1:0] request_word;
   logic                    in_flight;
-  logic                    flight_first;
   logic                    flight_stale;
-  logic [WORD_INDEX_W-1:0] flight_word;
   logic                    response_first;
   logic                    response_next;
 
   // Position
   assign last_index = length - 1'b1;
-  assign word       = index[CHIP_W-1:BIT_W];
-  assign last_word  = last_index[CHIP_W-1:BIT_W];
-  assign last       = (index == last_index);
-  assign wrap       = advance && last;
-  assign crossing   = advance && !last && index[BIT_W-1:0] == LAST_BIT;
-  assign chip       = current_word[0];
-  assign ready      = loaded;
+  assign word = index[CHIP_W-1:BIT_W];
+  assign last_word = last_index[CHIP_W-1:BIT_W];
+  assign last = (index == last_index);
+  assign wrap = advance && last;
+  assign crossing = advance && !last && index[BIT_W-1:0] == LAST_BIT;
+  assign chip = current_word[0];
+  assign ready = loaded;
 
   // Fetch needs
   // No request is raised in an advance cycle, so the word it names is the
-  // one the generator is in when the request stands.
+  // one the generator is in when the request stands. The grant only clears
+  // the request and starts the flight, which keeps it off the wide fields.
   assign need_first = !loaded;
-  assign need_next  = loaded && !next_valid && word != last_word;
+  assign need_next = loaded && !next_valid && word != last_word;
+  assign raise      = !fetch_req && !in_flight && active && !advance && !load
+                   && (need_first || need_next);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_req     <= 1'b0;
+      fetch_req <= 1'b0;
+    end else if (load || fetch_grant || !active) begin
+      fetch_req <= 1'b0;
+    end else if (raise) begin
+      fetch_req <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       fetch_addr    <= '0;
       request_first <= 1'b0;
       request_word  <= '0;
-    end else if (load || fetch_grant) begin
-      fetch_req <= 1'b0;
-    end else if (!fetch_req && !in_flight && active && !advance && (need_first || need_next)) begin
-      fetch_req     <= 1'b1;
+    end else if (raise) begin
       fetch_addr    <= need_first ? base : base + CODE_ADDR_W'(word) + 1'b1;
       request_first <= need_first;
       request_word  <= word;
-    end else if (!active) begin
-      fetch_req <= 1'b0;
     end
   end
 
@@ -93,29 +100,23 @@ module dwk_code_mem
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight    <= 1'b0;
-      flight_first <= 1'b0;
       flight_stale <= 1'b0;
-      flight_word  <= '0;
-    end else begin
-      if (fetch_req && fetch_grant) begin
-        in_flight    <= 1'b1;
-        flight_first <= request_first;
-        flight_stale <= load;
-        flight_word  <= request_word;
-      end else if (fetch_valid) begin
-        in_flight    <= 1'b0;
-        flight_stale <= 1'b0;
-      end else if (load) begin
-        flight_stale <= in_flight;
-      end
+    end else if (fetch_req && fetch_grant) begin
+      in_flight    <= 1'b1;
+      flight_stale <= load;
+    end else if (fetch_valid) begin
+      in_flight    <= 1'b0;
+      flight_stale <= 1'b0;
+    end else if (load) begin
+      flight_stale <= in_flight;
     end
   end
 
   // A next word is kept only while the generator is still in the word that
   // asked for it
-  assign response_first = fetch_valid && !flight_stale && !load && flight_first;
-  assign response_next  = fetch_valid && !flight_stale && !load && !flight_first && loaded
-                       && !advance && flight_word == word;
+  assign response_first = fetch_valid && !flight_stale && !load && request_first;
+  assign response_next  = fetch_valid && !flight_stale && !load && !request_first && loaded
+                       && !advance && request_word == word;
 
   // ===========================================================================
   // Words

@@ -12,7 +12,7 @@ package dwk_code_pkg;
   localparam int COUNT_W = 16;
 
   // Cycles from a read grant to its corrected word
-  localparam int FILL_LATENCY = 3;
+  localparam int FILL_LATENCY = 4;
 
   // ===========================================================================
   // Hsiao columns

@@ -80,115 +80,227 @@ module dwk_code_sram
   assign ready = !clearing;
 
   // ===========================================================================
-  // Read pipeline registers
+  // Pipeline registers
   // ===========================================================================
-  // Edge 1 takes the word into the array output, edge 2 into read2_word and
-  // edge 3 the corrected word into read3, so a reader granted in cycle n sees
-  // its word in cycle n + 3.
-  logic                                read1_valid;
-  dwk_code_source_e                    read1_source;
-  logic             [ GENERATOR_W-1:0] read1_generator;
-  logic             [ CODE_ADDR_W-1:0] read1_addr;
-  logic                                read2_valid;
-  dwk_code_source_e                    read2_source;
-  logic             [ GENERATOR_W-1:0] read2_generator;
-  logic             [ CODE_ADDR_W-1:0] read2_addr;
-  logic             [    STORED_W-1:0] read2_word;
-  logic                                read3_valid;
-  dwk_code_source_e                    read3_source;
-  logic             [ GENERATOR_W-1:0] read3_generator;
-  logic             [ CODE_ADDR_W-1:0] read3_addr;
-  logic             [ CODE_WORD_W-1:0] read3_data;
-  logic             [CODE_CHECK_W-1:0] read3_check;
-  logic                                read3_single;
-  logic                                read3_double;
+  // An access granted in cycle n is driven into the array from registers in
+  // cycle n + 1, its word leaves the array in n + 2, is checked in n + 3 and
+  // delivered corrected in n + 4.
+  logic                                access_en;
+  logic                                access_we;
+  logic             [ CODE_ADDR_W-1:0] access_addr;
+  logic             [    STORED_W-1:0] access_wdata;
+  logic                                access_read;
+  dwk_code_source_e                    access_source;
+  logic             [ GENERATOR_W-1:0] access_generator;
+  logic                                array_valid;
+  dwk_code_source_e                    array_source;
+  logic             [ GENERATOR_W-1:0] array_generator;
+  logic             [ CODE_ADDR_W-1:0] array_addr;
+  logic                                check_valid;
+  dwk_code_source_e                    check_source;
+  logic             [ GENERATOR_W-1:0] check_generator;
+  logic             [ CODE_ADDR_W-1:0] check_addr;
+  logic             [    STORED_W-1:0] check_word;
+  logic                                out_valid;
+  dwk_code_source_e                    out_source;
+  logic             [ GENERATOR_W-1:0] out_generator;
+  logic             [ CODE_ADDR_W-1:0] out_addr;
+  logic             [ CODE_WORD_W-1:0] out_data;
+  logic                                out_single;
+  logic                                out_double;
+
+  // ===========================================================================
+  // Check
+  // ===========================================================================
+  logic             [CODE_CHECK_W-1:0] syndrome;
+  logic             [ CODE_WORD_W-1:0] flips;
+  logic                                check_error;
+  logic                                data_error;
+  logic                                single;
+  logic                                double;
+  logic             [ CODE_WORD_W-1:0] corrected_data;
+  logic             [CODE_CHECK_W-1:0] corrected_check;
+
+  assign syndrome = check_word[STORED_W-1:CODE_WORD_W] ^ check_bits(check_word[CODE_WORD_W-1:0]);
+  assign check_error = $onehot(syndrome);
+  assign data_error = flips != '0;
+  assign single = data_error || check_error;
+  assign double = syndrome != '0 && !single;
+  assign corrected_data = check_word[CODE_WORD_W-1:0] ^ flips;
+  assign corrected_check = check_word[STORED_W-1:CODE_WORD_W] ^ (check_error ? syndrome : '0);
+
+  for (genvar index = 0; index < CODE_WORD_W; index++) begin : g_flip
+    assign flips[index] = syndrome == CHECK_COLUMNS[index];
+  end
 
   // ===========================================================================
   // Arbiter
   // ===========================================================================
-  // A scrub read locks the array until its word is decoded. The write-back of
-  // a corrected word then takes the next cycle, so nothing can come between
-  // the scrub read and its write-back.
-  logic                                scrub_req;
-  logic                                scrub_grant;
-  logic                                locked;
-  logic                                writeback;
-  logic                                open;
-  logic                                gen_any;
-  logic             [  GENERATORS-1:0] rotate_mask;
-  logic             [  GENERATORS-1:0] masked_req;
-  logic             [  GENERATORS-1:0] candidates;
-  logic             [  GENERATORS-1:0] gen_pick;
-  logic             [ GENERATOR_W-1:0] gen_index;
-  logic             [ CODE_ADDR_W-1:0] gen_granted_addr;
-  logic                                read_grant;
+  localparam int GROUP = 6;
+  localparam int GROUPS = (GENERATORS + GROUP - 1) / GROUP;
 
-  assign locked    = read1_valid && read1_source == SOURCE_SCRUB
-                  || read2_valid && read2_source == SOURCE_SCRUB;
-  assign writeback = read3_valid && read3_source == SOURCE_SCRUB && read3_single;
-  assign open = ready && !locked && !writeback;
+  // Whether any request lies below each position, as an OR over whole groups
+  // below and one inside the group, so the depth stays that of two short ORs
+  function automatic logic [GENERATORS-1:0] any_below(input logic [GENERATORS-1:0] requests);
+    logic [GROUPS*GROUP-1:0] padded;
+    logic [      GROUPS-1:0] group_any;
+    logic                    groups_below;
+    logic                    in_group;
+    padded                 = '0;
+    padded[GENERATORS-1:0] = requests;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group] = |padded[group*GROUP+:GROUP];
+    end
+    for (int position = 0; position < GENERATORS; position++) begin
+      groups_below = 1'b0;
+      in_group     = 1'b0;
+      for (int group = 0; group < position / GROUP; group++) begin
+        groups_below |= group_any[group];
+      end
+      for (int index = (position / GROUP) * GROUP; index < position; index++) begin
+        in_group |= padded[index];
+      end
+      any_below[position] = groups_below || in_group;
+    end
+  endfunction
+
+  // A scrub read locks the array until its word is checked, and a corrected
+  // word goes straight from the check into the access registers, so nothing
+  // can come between the scrub read and its write-back.
+  logic                   scrub_req;
+  logic                   scrub_grant;
+  logic                   locked;
+  logic                   writeback;
+  logic                   open;
+  logic                   gen_any;
+  logic [ GENERATORS-1:0] rotate_mask;
+  logic [ GENERATORS-1:0] masked_req;
+  logic [ GENERATORS-1:0] masked_lower;
+  logic [ GENERATORS-1:0] plain_lower;
+  logic                   use_masked;
+  logic [ GENERATORS-1:0] lower;
+  logic [ GENERATORS-1:0] gen_pick;
+  logic [GENERATOR_W-1:0] masked_index;
+  logic [GENERATOR_W-1:0] plain_index;
+  logic [CODE_ADDR_W-1:0] masked_addr;
+  logic [CODE_ADDR_W-1:0] plain_addr;
+  logic [ GENERATORS-1:0] masked_pick;
+  logic [ GENERATORS-1:0] plain_pick;
+  logic [CODE_ADDR_W-1:0] other_addr;
+  logic [GENERATOR_W-1:0] gen_index;
+  logic [CODE_ADDR_W-1:0] gen_granted_addr;
+  logic                   any_grant;
+
+  assign locked = access_read && access_source == SOURCE_SCRUB
+               || array_valid && array_source == SOURCE_SCRUB
+               || check_valid && check_source == SOURCE_SCRUB;
+  assign writeback = check_valid && check_source == SOURCE_SCRUB && single;
+  assign open = ready && !locked;
 
   // Round robin from the generator after the last one served
+  // The requests above the last one served and all requests are searched side
+  // by side. The lowest pick has no request below it, so the bits of lower
+  // set are exactly the generators above it, the next mask.
   assign gen_any = |gen_req;
   assign masked_req = gen_req & rotate_mask;
-  assign candidates = (masked_req != '0) ? masked_req : gen_req;
-  assign gen_pick = candidates & (~candidates + 1'b1);
+  assign masked_lower = any_below(masked_req);
+  assign plain_lower = any_below(gen_req);
+
+  assign use_masked = masked_req != '0;
+  assign lower = use_masked ? masked_lower : plain_lower;
+  assign masked_pick = masked_req & ~masked_lower;
+  assign plain_pick = gen_req & ~plain_lower;
+  assign gen_pick = use_masked ? masked_pick : plain_pick;
 
   assign gen_grant = open ? gen_pick : '0;
   assign host_grant = open && !gen_any && host_req;
   assign fill_grant = open && !gen_any && !host_req && fill_req;
   assign scrub_grant = open && !gen_any && !host_req && !fill_req && scrub_req;
-  assign read_grant = (gen_grant != '0) || host_grant && !host_write || fill_grant || scrub_grant;
+  assign any_grant = open && (gen_any || host_req || fill_req || scrub_req);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rotate_mask <= '0;
-    end else if (gen_grant != '0) begin
-      rotate_mask <= ~((gen_grant << 1) - 1'b1);
+    end else if (open && gen_any) begin
+      rotate_mask <= lower;
     end
   end
 
   // Granted generator
+  // Both searches select their address and index on their own, and the mask
+  // picks between them last, to keep the grant off the long path to the
+  // access registers.
   always_comb begin
-    gen_index        = '0;
-    gen_granted_addr = '0;
+    masked_index = '0;
+    plain_index  = '0;
+    masked_addr  = '0;
+    plain_addr   = '0;
     for (int generator = 0; generator < GENERATORS; generator++) begin
-      gen_index |= gen_pick[generator] ? GENERATOR_W'(generator) : '0;
-      gen_granted_addr |= gen_pick[generator] ? gen_addr[generator] : '0;
+      masked_index |= masked_pick[generator] ? GENERATOR_W'(generator) : '0;
+      plain_index |= plain_pick[generator] ? GENERATOR_W'(generator) : '0;
+      masked_addr |= masked_pick[generator] ? gen_addr[generator] : '0;
+      plain_addr |= plain_pick[generator] ? gen_addr[generator] : '0;
     end
   end
 
-  // Array port
+  assign gen_index        = use_masked ? masked_index : plain_index;
+  assign gen_granted_addr = use_masked ? masked_addr : plain_addr;
+
+  // ===========================================================================
+  // Access
+  // ===========================================================================
   always_comb begin
-    ram_en    = 1'b0;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = '0;
     if (clearing) begin
-      ram_en   = 1'b1;
-      ram_we   = 1'b1;
-      ram_addr = clear_addr;
+      other_addr = clear_addr;
     end else if (writeback) begin
-      ram_en    = 1'b1;
-      ram_we    = 1'b1;
-      ram_addr  = read3_addr;
-      ram_wdata = {read3_check, read3_data};
-    end else if (gen_grant != '0) begin
-      ram_en   = 1'b1;
-      ram_addr = gen_granted_addr;
-    end else if (host_grant) begin
-      ram_en    = 1'b1;
-      ram_we    = host_write;
-      ram_addr  = host_addr;
-      ram_wdata = encode(host_wdata);
-    end else if (fill_grant) begin
-      ram_en   = 1'b1;
-      ram_addr = fill_addr;
-    end else if (scrub_grant) begin
-      ram_en   = 1'b1;
-      ram_addr = scrub_addr;
+      other_addr = check_addr;
+    end else if (host_req) begin
+      other_addr = host_addr;
+    end else if (fill_req) begin
+      other_addr = fill_addr;
+    end else begin
+      other_addr = scrub_addr;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_en        <= 1'b0;
+      access_we        <= 1'b0;
+      access_addr      <= '0;
+      access_wdata     <= '0;
+      access_read      <= 1'b0;
+      access_source    <= SOURCE_GENERATOR;
+      access_generator <= '0;
+    end else begin
+      access_en        <= clearing || writeback || any_grant;
+      access_we        <= clearing || writeback || host_grant && host_write;
+      access_read      <= any_grant && !(host_grant && host_write);
+      access_generator <= gen_index;
+      access_addr      <= (gen_any && !clearing && !writeback) ? gen_granted_addr : other_addr;
+      if (clearing) begin
+        access_wdata <= '0;
+      end else if (writeback) begin
+        access_wdata <= {corrected_check, corrected_data};
+      end else if (host_req) begin
+        access_wdata <= encode(host_wdata);
+      end
+      if (gen_any) begin
+        access_source <= SOURCE_GENERATOR;
+      end else if (host_req) begin
+        access_source <= SOURCE_HOST;
+      end else if (fill_req) begin
+        access_source <= SOURCE_FILL;
+      end else begin
+        access_source <= SOURCE_SCRUB;
+      end
+    end
+  end
+
+  assign ram_en    = access_en;
+  assign ram_we    = access_we;
+  assign ram_addr  = access_addr;
+  assign ram_wdata = access_wdata;
 
   // ===========================================================================
   // Scrubber
@@ -222,78 +334,48 @@ module dwk_code_sram
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read1_valid     <= 1'b0;
-      read1_source    <= SOURCE_GENERATOR;
-      read1_generator <= '0;
-      read1_addr      <= '0;
+      array_valid     <= 1'b0;
+      array_source    <= SOURCE_GENERATOR;
+      array_generator <= '0;
+      array_addr      <= '0;
+      check_valid     <= 1'b0;
+      check_source    <= SOURCE_GENERATOR;
+      check_generator <= '0;
+      check_addr      <= '0;
+      check_word      <= '0;
     end else begin
-      read1_valid     <= read_grant;
-      read1_generator <= gen_index;
-      read1_addr      <= ram_addr;
-      if (gen_grant != '0) begin
-        read1_source <= SOURCE_GENERATOR;
-      end else if (host_grant) begin
-        read1_source <= SOURCE_HOST;
-      end else if (fill_grant) begin
-        read1_source <= SOURCE_FILL;
-      end else begin
-        read1_source <= SOURCE_SCRUB;
+      array_valid     <= access_read;
+      array_source    <= access_source;
+      array_generator <= access_generator;
+      array_addr      <= access_addr;
+      check_valid     <= array_valid;
+      check_source    <= array_source;
+      check_generator <= array_generator;
+      check_addr      <= array_addr;
+      if (array_valid) begin
+        check_word <= ram_rdata;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read2_valid     <= 1'b0;
-      read2_source    <= SOURCE_GENERATOR;
-      read2_generator <= '0;
-      read2_addr      <= '0;
-      read2_word      <= '0;
+      out_valid     <= 1'b0;
+      out_source    <= SOURCE_GENERATOR;
+      out_generator <= '0;
+      out_addr      <= '0;
+      out_data      <= '0;
+      out_single    <= 1'b0;
+      out_double    <= 1'b0;
     end else begin
-      read2_valid     <= read1_valid;
-      read2_source    <= read1_source;
-      read2_generator <= read1_generator;
-      read2_addr      <= read1_addr;
-      if (read1_valid) begin
-        read2_word <= ram_rdata;
-      end
-    end
-  end
-
-  // Check
-  logic [CODE_CHECK_W-1:0] syndrome;
-  logic [ CODE_WORD_W-1:0] flips;
-  logic                    check_error;
-  logic                    data_error;
-
-  assign syndrome = read2_word[STORED_W-1:CODE_WORD_W] ^ check_bits(read2_word[CODE_WORD_W-1:0]);
-  assign check_error = $onehot(syndrome);
-  assign data_error = flips != '0;
-
-  for (genvar index = 0; index < CODE_WORD_W; index++) begin : g_flip
-    assign flips[index] = syndrome == CHECK_COLUMNS[index];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read3_valid     <= 1'b0;
-      read3_source    <= SOURCE_GENERATOR;
-      read3_generator <= '0;
-      read3_addr      <= '0;
-      read3_data      <= '0;
-      read3_check     <= '0;
-      read3_single    <= 1'b0;
-      read3_double    <= 1'b0;
-    end else begin
-      read3_valid     <= read2_valid;
-      read3_source    <= read2_source;
-      read3_generator <= read2_generator;
-      read3_addr      <= read2_addr;
-      read3_single    <= read2_valid && (data_error || check_error);
-      read3_double    <= read2_valid && syndrome != '0 && !data_error && !check_error;
-      if (read2_valid) begin
-        read3_data  <= read2_word[CODE_WORD_W-1:0] ^ flips;
-        read3_check <= read2_word[STORED_W-1:CODE_WORD_W] ^ (check_error ? syndrome : '0);
+      out_valid     <= check_valid;
+      out_source    <= check_source;
+      out_generator <= check_generator;
+      out_addr      <= check_addr;
+      out_single    <= check_valid && single;
+      out_double    <= check_valid && double;
+      if (check_valid) begin
+        out_data <= corrected_data;
       end
     end
   end
@@ -302,15 +384,15 @@ module dwk_code_sram
   // Delivery
   // ===========================================================================
   for (genvar generator = 0; generator < GENERATORS; generator++) begin : g_deliver
-    assign gen_valid[generator] = read3_valid && read3_source == SOURCE_GENERATOR
-                               && read3_generator == GENERATOR_W'(generator);
+    assign gen_valid[generator] = out_valid && out_source == SOURCE_GENERATOR
+                               && out_generator == GENERATOR_W'(generator);
   end
 
-  assign host_valid   = read3_valid && read3_source == SOURCE_HOST;
-  assign fill_valid   = read3_valid && read3_source == SOURCE_FILL;
-  assign read_data    = read3_data;
-  assign error_single = read3_valid && read3_single;
-  assign error_double = read3_valid && read3_double;
-  assign error_addr   = read3_addr;
+  assign host_valid   = out_valid && out_source == SOURCE_HOST;
+  assign fill_valid   = out_valid && out_source == SOURCE_FILL;
+  assign read_data    = out_data;
+  assign error_single = out_valid && out_single;
+  assign error_double = out_valid && out_double;
+  assign error_addr   = out_addr;
 
 endmodule

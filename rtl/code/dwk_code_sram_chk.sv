@@ -82,15 +82,17 @@ module dwk_code_sram_chk
   // ===========================================================================
   // Locked pair
   // ===========================================================================
+  // The scrub read is in the array in the cycle after its grant, and the
+  // write-back decided in the third cycle is in the array in the fourth
   a_scrub_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_grant |=> !any_grant && !ram_en ##1 !any_grant && !ram_en)
+      scrub_grant |=> !any_grant ##1 !any_grant && !ram_en ##1 !any_grant && !ram_en)
   else $error("access inside a locked scrub read");
 
   a_writeback_after_scrub :
   assert property (@(posedge clk) disable iff (!rst_n) writeback |-> $past(
-      scrub_grant, FILL_LATENCY
-  ) && !any_grant && ram_en && ram_we)
+      scrub_grant, 3
+  ) && !any_grant ##1 ram_en && ram_we)
   else $error("scrub write-back outside its locked pair");
 
   // ===========================================================================

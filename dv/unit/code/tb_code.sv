@@ -138,28 +138,53 @@ module tb_code;
   logic [CODE_ADDR_W-1:0] image_addr[$];
   logic [CODE_WORD_W-1:0] image_word[$];
 
+  // Fields are read into plain variables first, because Verilator cannot
+  // scan into a member of a packed struct wider than 64 bits.
   function automatic dwk_gen_cfg_t read_generator(input int file);
     dwk_gen_cfg_t code;
     int count;
-    code = '0;
+    logic [3:0] stages;
+    logic [CHIP_W-1:0] length;
+    logic [STAGES_MAX-1:0] taps1;
+    logic [STAGES_MAX-1:0] init1;
+    logic [STAGES_MAX-1:0] taps2;
+    logic [STAGES_MAX-1:0] init2;
+    logic [SEC_W-1:0] sec_length;
+    logic [SEC_W-1:0] sec_start;
+    logic [SEC_MAX-1:0] sec_bits;
+    logic memory;
+    logic [CODE_BASE_W-1:0] base;
     count = $fscanf(
         file,
         "%h %h %h %h %h %h %h %h %h %h %h",
-        code.stages,
-        code.length,
-        code.taps1,
-        code.init1,
-        code.taps2,
-        code.init2,
-        code.sec_length,
-        code.sec_start,
-        code.sec_bits,
-        code.memory,
-        code.base
+        stages,
+        length,
+        taps1,
+        init1,
+        taps2,
+        init2,
+        sec_length,
+        sec_start,
+        sec_bits,
+        memory,
+        base
     );
     if (count != 11) begin
       $fatal(1, "code case file: generator with %0d fields", count);
     end
+
+    code = '0;
+    code.stages = stages;
+    code.length = length;
+    code.taps1 = taps1;
+    code.init1 = init1;
+    code.taps2 = taps2;
+    code.init2 = init2;
+    code.sec_length = sec_length;
+    code.sec_start = sec_start;
+    code.sec_bits = sec_bits;
+    code.memory = memory;
+    code.base = base;
     return code;
   endfunction
 

@@ -12,7 +12,7 @@ module tb_code_sram;
   localparam int NUM_CHANNELS = 2;
   localparam int GENERATORS = 2 * NUM_CHANNELS;
   localparam int STORED_W = CODE_WORD_W + CODE_CHECK_W;
-  localparam int LATENCY = 3;
+  localparam int LATENCY = 4;
   localparam int CLEAR_CYCLES = CODE_WORDS;
   localparam int unsigned CYCLE_LIMIT = 2_000_000;
 
@@ -534,13 +534,12 @@ module tb_code_sram;
     expect_read(SINGLE, 1, 1'b0);
 
     // Request held in cycle n is granted at once, its error is counted in
-    // cycle n + 3, the cycle in which the register unit sees the clear
+    // cycle n + 4, the cycle in which the register unit sees the clear
     fill.req[0] <= 1'b1;
     fill.addr   <= 12'd900;
     @(posedge clk);
     fill.req[0] <= 1'b0;
-    @(posedge clk);
-    @(posedge clk);
+    repeat (3) @(posedge clk);
     bus(1'b1, CLEAR, 32'h1, 4'hF, rdata, err);
     expect_read(SINGLE, 1, 1'b0);
     clear_counts();
