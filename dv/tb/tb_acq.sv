@@ -710,7 +710,8 @@ module tb_acq;
       in_phase += real'($signed(words[5])) * real'($signed(words[5]));
       quadrature += real'($signed(words[6])) * real'($signed(words[6]));
 
-      // The boundary is a reference epoch, where the replica is at chip 0
+      // The boundary is a reference epoch, where the replica lies less than one
+      // sample's advance (1/30 chip) past chip 0
       begin
         real error = wrapped(0.0, truth_phase(longint'({words[14], words[13]})));
         code_error += error;

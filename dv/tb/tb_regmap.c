@@ -783,6 +783,11 @@ static void check_code(void)
         for (int index = 0; index < 4; index++) {
             check_code_word("code word after the clear", window, words[index], 0, 0);
         }
+
+        /* Each band holds its own low half, zero after reset */
+        expect_write("CODE_HIGH", window + DWK_CODE_HIGH(words[3]), 0x13579BDFu, 0xF, 0,
+                     FORWARDED);
+        check_code_word("high half alone", window, words[3], 0, 0x13579BDFu);
         for (int index = 0; index < 4; index++) {
             low[index] = next_random();
             high[index] = next_random();
