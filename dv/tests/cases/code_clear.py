@@ -23,6 +23,7 @@ SEED = 12
 # the second range. The first pace starts from word 0 after reset, so its
 # first repair is also timed from the write of CODE_SCRUB.
 WATCHED_WORDS = 16
+DOUBLE_WORD = 2222
 SCRUB_PACES = ((40, 3000), (2, 100), (7, 4080), (1, 1000))
 
 
@@ -49,10 +50,14 @@ def build(num_bands):
                for _ in range(num_bands)]
     scenario = sc.Scenario(num_bands, samples)
 
-    # Accesses during the clear after the first reset
+    # Accesses during the clear after the first reset. The scrubber is started
+    # during the clear and runs at its fastest pace from then on.
     time = 10
     for band in range(num_bands):
         time = refused_during_clear(scenario, time, band)
+        scenario.write(time, sc.code_control(band, model.CODE_SCRUB), 2, expect_ok=True)
+        scenario.read(time + 1, sc.code_control(band, model.CODE_SCRUB), 2)
+        time += 2
 
     # Words written and read back once the memory is ready
     time = 1500
@@ -90,7 +95,10 @@ def build(num_bands):
               | (1 << model.IRQ_CODE_UNDERRUN))
     scenario.read(time + 1, 0x020, 0, causes)
 
-    # A reset under forwarded reads, the first access reads READY low
+    # A reset under forwarded reads and scrub write-backs of errors that the
+    # testbench keeps putting into every word. The first access reads READY low.
+    for band in range(num_bands):
+        scenario.inject(time + 2, band, 0, model.CODE_WORDS - 1)
     scenario.read_until_reset(time + 20, sc.code_word_address(0, LOADED_WORDS[-1]))
     scenario.reset(time + 500, cycles=6, first_read=status_address(0), expected=0, mask=1)
 
@@ -155,16 +163,31 @@ def build(num_bands):
         scenario.write(time + 2, sc.code_control(band, model.CODE_SCRUB), 0, expect_ok=True)
         time += 3
 
-    # The scrubber's pace, from the cycles at which it repairs flipped words
+    # The scrubber's pace, from the cycles at which it repairs flipped words. On
+    # the first pass it also reads a word with a double error, which it counts
+    # and leaves as it is.
     time += scenario.slack + 10
     for interval, first in SCRUB_PACES:
         for band in range(num_bands):
             for word in range(first, first + WATCHED_WORDS):
                 scenario.flip(time, band, word, [(word * 7 + band) % 72])
+            if interval == SCRUB_PACES[0][0]:
+                scenario.flip(time, band, DOUBLE_WORD, [7, 40])
             scenario.write(time + 1, sc.code_control(band, model.CODE_SCRUB), interval,
                            expect_ok=True)
             scenario.watch(time + 2, band, first, first + WATCHED_WORDS - 1,
                            max(interval, 4), from_write=first == SCRUB_PACES[0][1])
+        if interval == SCRUB_PACES[0][0]:
+            seen = time + (DOUBLE_WORD + first) // 2 * interval // 3
+            for band in range(num_bands):
+                scenario.read(seen, sc.code_control(band, model.CODE_ECC_DOUBLE), 1, 0xFFFF)
+                scenario.read(seen + 1, sc.code_control(band, model.CODE_ECC_DOUBLE_ADDR),
+                              DOUBLE_WORD, 0xFFF)
+                scenario.read(seen + 2, sc.code_control(band, model.CODE_ECC_SINGLE), 0, 0xFFFF)
+                scenario.read(seen + 3, sc.code_word_address(band, DOUBLE_WORD, True), 1 << 8)
+                scenario.write_code_word(seen + 4, band, DOUBLE_WORD, 0)
+                seen += 6
+            scenario.read(seen, 0x020, 1 << model.IRQ_ECC_DOUBLE, 1 << model.IRQ_ECC_DOUBLE)
         time += model.CODE_WORDS * max(interval, 3) // 3 + 2000
     for band in range(num_bands):
         scenario.write(time, sc.code_control(band, model.CODE_SCRUB), 0, expect_ok=True)
