@@ -19,6 +19,7 @@ extern int tb_wait(int cycles);
 extern int tb_cycles(void);
 extern void tb_error(const char *message);
 extern void tb_note(const char *message);
+extern void tb_strobes(int on);
 
 #define BLOCK_CORE 1
 #define BLOCK_HIST 2
@@ -27,14 +28,14 @@ extern void tb_note(const char *message);
 
 #define CHANNELS          12
 #define FORWARD_LIMIT     32
-#define COMMIT_LIMIT      3000
+#define COMMIT_LIMIT      100000
 #define CLEAR_CYCLES      4096
 #define ALL_ONES          0xFFFFFFFFu
 
 enum access { RO, RW, W1C };
 enum server { LOCAL, FORWARDED };
 
-static int checks;
+static int transfers;
 static int bands;
 static uint32_t random_state;
 
@@ -84,7 +85,7 @@ static struct result transfer(int write, uint32_t address, uint32_t data, unsign
     result.value = (uint32_t)value;
     result.error = error;
     result.waits = waits;
-    checks++;
+    transfers++;
     if (server == LOCAL && waits != 0) {
         fail("%s of %05x: %d wait states, the register unit answers with none",
              write ? "write" : "read", address, waits);
@@ -521,11 +522,8 @@ static void check_commit(int band, uint32_t band_base)
     }
     check_cause("COMMIT_ERR", DWK_IRQ_COMMIT_ERR | DWK_IRQ_COMMIT_DONE);
 
-    /* A stop of an IDLE channel is applied, staging is locked while it is pending.
-     * The loops must still take the commit, which outlasts the next two transfers. */
+    /* A stop of an IDLE channel is applied at once */
     expect_write("COMMIT", band_base + DWK_COMMIT, command, 0xF, 0, LOCAL);
-    expect_write("RATE while pending", band_base + DWK_RATE, 0x12345678u, 0xF, 1, LOCAL);
-    expect_write("COMMIT while pending", band_base + DWK_COMMIT, command + 1, 0xF, 1, LOCAL);
     status = wait_commit(band_base);
     expected = (DWK_RESULT_APPLIED << DWK_COMMIT_STATUS_RESULT_SHIFT) |
                (5u << DWK_COMMIT_STATUS_CHANNEL_SHIFT);
@@ -542,6 +540,66 @@ static void check_commit(int band, uint32_t band_base)
     for (int index = 0; index < STAGING_COUNT; index++) {
         expect_write(staging[index].name, band_base + staging[index].address, 0, 0xF, 0,
                      LOCAL);
+    }
+}
+
+/* A commit to a running channel waits for its boundary, so the lock is seen
+ * whatever the loops' service time. The strobes run for this check alone. */
+static void check_commit_lock(int band)
+{
+    const uint32_t base = DWK_BAND_BASE(band);
+    const uint32_t channel = 2;
+    const uint32_t start_command = channel | (DWK_COMMIT_MODE_START << DWK_COMMIT_MODE_SHIFT);
+    const uint32_t update_command = channel | (DWK_COMMIT_MODE_UPDATE << DWK_COMMIT_MODE_SHIFT);
+    const uint32_t stop_command = channel | (DWK_COMMIT_MODE_STOP << DWK_COMMIT_MODE_SHIFT);
+    uint32_t status;
+    uint32_t now;
+    int start;
+
+    note("band %d: staging locked by a commit to a running channel", band);
+    stage_valid(base);
+    now = read_value(DWK_GLOBAL_BASE + DWK_TIME_LO, LOCAL);
+    expect_write("START_LO", base + DWK_START_LO, now + 300, 0xF, 0, LOCAL);
+    expect_write("COMMIT", base + DWK_COMMIT, start_command, 0xF, 0, LOCAL);
+    status = wait_commit(base);
+    if ((status & DWK_COMMIT_STATUS_RESULT_MASK) != 0) {
+        fail("band %d: start commit ended with COMMIT_STATUS %08x", band, status);
+        return;
+    }
+    start = tb_cycles();
+    do {
+        status = read_value(base + DWK_CHANNEL(channel) + DWK_CH_STATUS, FORWARDED);
+    } while ((status & DWK_CH_STATUS_STATE_MASK) != DWK_STATE_RUN && tb_cycles() - start < 3000);
+    if ((status & DWK_CH_STATUS_STATE_MASK) != DWK_STATE_RUN) {
+        fail("band %d: channel %u not in RUN after its start (CH_STATUS %08x)", band, channel,
+             status);
+        return;
+    }
+
+    /* The update waits for the boundary, 1 ms away */
+    expect_write("COMMIT", base + DWK_COMMIT, update_command, 0xF, 0, LOCAL);
+    for (int round = 0; round < 3; round++) {
+        expect_read("COMMIT_STATUS", base + DWK_COMMIT_STATUS, DWK_COMMIT_STATUS_PENDING,
+                    DWK_COMMIT_STATUS_PENDING, 0, LOCAL);
+        expect_write("RATE while pending", base + DWK_RATE, 0x12345678u, 0xF, 1, LOCAL);
+        expect_write("WEIGHTS while pending", base + DWK_WEIGHTS, 0, 0x1, 1, LOCAL);
+        expect_write("COMMIT while pending", base + DWK_COMMIT, stop_command, 0xF, 1, LOCAL);
+        expect_read("RATE while pending", base + DWK_RATE, 0x08888889u, ALL_ONES, 0, LOCAL);
+        tb_wait(5000);
+    }
+    status = wait_commit(base);
+    if ((status & ~DWK_COMMIT_STATUS_PENDING) !=
+        (DWK_RESULT_APPLIED << DWK_COMMIT_STATUS_RESULT_SHIFT |
+         channel << DWK_COMMIT_STATUS_CHANNEL_SHIFT)) {
+        fail("band %d: update commit ended with COMMIT_STATUS %08x", band, status);
+    }
+    expect_write("RATE after the commit", base + DWK_RATE, 0x08888889u, 0xF, 0, LOCAL);
+
+    /* Stop, then the staging back to zero */
+    expect_write("COMMIT", base + DWK_COMMIT, stop_command, 0xF, 0, LOCAL);
+    wait_commit(base);
+    for (int index = 0; index < STAGING_COUNT; index++) {
+        expect_write(staging[index].name, base + staging[index].address, 0, 0xF, 0, LOCAL);
     }
 }
 
@@ -856,7 +914,7 @@ int regmap_run(int band_count, int blocks, int seed, int *count)
 {
     bands = band_count;
     random_state = (uint32_t)seed | 1u;
-    checks = 0;
+    transfers = 0;
 
     if (blocks & BLOCK_CODE) {
         check_code_clear();
@@ -874,6 +932,13 @@ int regmap_run(int band_count, int blocks, int seed, int *count)
         check_unmapped("gap below the bands", 0x0FFFCu);
         check_unmapped("gap above the bands", DWK_BAND_BASE(2));
         check_unmapped("gap above the bands", 0x3FFFCu);
+
+        /* Last, as the strobes then move the sample count */
+        tb_strobes(1);
+        for (int band = 0; band < bands; band++) {
+            check_commit_lock(band);
+        }
+        tb_strobes(0);
     }
     if (blocks & BLOCK_HIST) {
         check_hist();
@@ -884,6 +949,6 @@ int regmap_run(int band_count, int blocks, int seed, int *count)
     if (blocks & BLOCK_CODE) {
         check_code();
     }
-    *count = checks;
+    *count = transfers;
     return 0;
 }

@@ -94,11 +94,12 @@ module tb_regmap;
   export "DPI-C" function tb_cycles;
   export "DPI-C" function tb_error;
   export "DPI-C" function tb_note;
+  export "DPI-C" function tb_strobes;
   import "DPI-C" context task regmap_run(
     input  int bands,
     input  int blocks,
     input  int seed,
-    output int checks
+    output int transfers
   );
 
   // One APB4 transfer, the wait states returned in waits
@@ -131,6 +132,26 @@ module tb_regmap;
     @(posedge clk);
   endtask
 
+  // Regular ticks with random codes, for the checks that need a running channel
+  bit strobes_on = 1'b0;
+  int slot = 0;
+
+  always @(posedge clk) begin
+    if (strobes_on && slot == 0) begin
+      fe_strobe <= '1;
+      fe_i <= (4 * NUM_BANDS)'($urandom);
+      fe_q <= (4 * NUM_BANDS)'($urandom);
+      slot <= 2;
+    end else begin
+      fe_strobe <= '0;
+      slot <= slot == 0 ? 0 : slot - 1;
+    end
+  end
+
+  function automatic void tb_strobes(input int on);
+    strobes_on = on != 0;
+  endfunction
+
   task automatic tb_wait(input int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -155,7 +176,7 @@ module tb_regmap;
 
   initial begin
     int blocks;
-    int checks;
+    int transfers;
 
     blocks = 0;
     if ($test$plusargs("check_core")) begin
@@ -180,8 +201,8 @@ module tb_regmap;
     @(posedge clk);
     reset_cycle = cycle;
 
-    regmap_run(NUM_BANDS, blocks, $urandom, checks);
-    $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
+    regmap_run(NUM_BANDS, blocks, $urandom, transfers);
+    $display("%0d transfers, %0d errors, %0d cycles", transfers, errors, cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
