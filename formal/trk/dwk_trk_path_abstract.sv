@@ -56,7 +56,7 @@ module dwk_trk_path
 );
 
   localparam int CORDIC_CYCLES = 83;
-  localparam int DIV_CYCLES = 70;
+  localparam int DIV_CYCLES = 86;
   localparam int FILTER_CYCLES = 32;
   localparam int FINISH_CYCLES = 95;
   localparam int COUNT_W = 7;

@@ -236,7 +236,7 @@ module dwk_trk_service_prove
   // Cycles spent in one step of the sequence, where a step is a state with
   // its RAM word and correlator run. The limits below add up, over the
   // longest service (an update commit copying 12 words, six runs, 23 loaded
-  // and 12 stored words), to 900 cycles.
+  // and 12 stored words), to 916 cycles.
   localparam int STAY_W = 7;
 
   logic [4:0] step_state;
@@ -271,7 +271,7 @@ module dwk_trk_service_prove
       5'd1, 5'd3, 5'd4, 5'd18, 5'd21: stay_limit = 7'd1;
       5'd8:                           stay_limit = 7'd5;
       5'd11:                          stay_limit = 7'd87;
-      5'd15:                          stay_limit = 7'd73;
+      5'd15:                          stay_limit = 7'd89;
       5'd17:                          stay_limit = 7'd36;
       5'd19:                          stay_limit = 7'd33;
       5'd20:                          stay_limit = 7'd97;
@@ -282,10 +282,10 @@ module dwk_trk_service_prove
   // ===========================================================================
   // Properties
   // ===========================================================================
-  // The stay task bounds one service at 900 cycles, and the order task
+  // The stay task bounds one service at 916 cycles, and the order task
   // bounds the services ahead of a waiting request. A request is therefore
-  // served within SLOTS services of at most 900 cycles plus a few cycles of
-  // queue latency each, under 22,000 cycles for 24 channels. That is far
+  // served within SLOTS services of at most 916 cycles plus a few cycles of
+  // queue latency each, under 23,000 cycles for 24 channels. That is far
   // below the 46,000 cycles of the shortest integration, which discharges
   // the request rule above.
   always_comb begin

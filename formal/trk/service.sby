@@ -5,7 +5,7 @@
 # order    PDR, unbounded: at most every other channel is popped ahead of a
 #          waiting request, each pop takes a queued channel with its own flags
 # stay     PDR, unbounded: every step of a service ends within its own limit,
-#          900 cycles over the longest service
+#          916 cycles over the longest service
 #
 # Each runs the queue and the service sequence, of three channels for order
 # and two for stay, with the datapath reduced to its busy timing.

@@ -21,11 +21,12 @@ module dwk_trk_div
   localparam int CHUNK_INDEX_W = $clog2(CHUNKS);
   localparam logic [CHUNK_INDEX_W-1:0] LAST_CHUNK = CHUNK_INDEX_W'(CHUNKS - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PHASE_IDLE,
     PHASE_SETUP,
     PHASE_SELECT,
-    PHASE_STEP
+    PHASE_STEP,
+    PHASE_KEEP
   } phase_e;
 
   phase_e phase;
@@ -41,6 +42,7 @@ module dwk_trk_div
   logic [DIVISOR_W-1:0] divisor;
   logic [DIVISOR_W-CHUNK_W:0] rest;
   logic [DIVISOR_W-CHUNK_W-1:0] difference;
+  logic [CHUNK_W-1:0] top_difference;
   logic [STEPS-1:0] bits;
   logic negative;
   logic forward_borrow;
@@ -63,7 +65,9 @@ module dwk_trk_div
   // Every add of the divider runs over 16-bit chunks, one a cycle with its
   // carry registered, to shorten the 64-bit carry chains of setup and steps.
   // Operands shift down a chunk a cycle and results fill in from the top,
-  // and the divisor turns once around in every step.
+  // and the divisor turns once around in every step. The last borrow of a
+  // step is registered too and selects the remainder a cycle later, to keep
+  // the wide select out of the carry chain.
   assign last_step = step == STEP_W'(STEPS - 1);
 
   always_ff @(posedge clk) begin
@@ -91,11 +95,16 @@ module dwk_trk_div
           first_chunk <= last_chunk;
           last_chunk  <= chunk == LAST_CHUNK - 1'b1;
           if (last_chunk) begin
-            step <= step + 1'b1;
-            if (last_step) begin
-              phase <= PHASE_IDLE;
-              done  <= 1'b1;
-            end
+            phase <= PHASE_KEEP;
+          end
+        end
+        PHASE_KEEP: begin
+          step <= step + 1'b1;
+          if (last_step) begin
+            phase <= PHASE_IDLE;
+            done  <= 1'b1;
+          end else begin
+            phase <= PHASE_STEP;
           end
         end
         default:      ;
@@ -159,8 +168,13 @@ module dwk_trk_div
         rest        <= first_chunk ? shifted[DIVISOR_W:CHUNK_W] : rest >> CHUNK_W;
         if (!last_chunk) begin
           difference <= {step_sum[CHUNK_W-1:0], difference[DIVISOR_W-CHUNK_W-1:CHUNK_W]};
-        end else if (!step_sum[CHUNK_W+1]) begin
-          remainder <= {step_sum[CHUNK_W-1:0], difference};
+        end else begin
+          top_difference <= step_sum[CHUNK_W-1:0];
+        end
+      end
+      PHASE_KEEP: begin
+        if (!step_borrow) begin
+          remainder <= {top_difference, difference};
           bits      <= {bits[STEPS-2:0], 1'b1};
         end else begin
           remainder <= shifted[DIVISOR_W-1:0];

@@ -24,7 +24,7 @@ module dwk_trk_path_chk
 );
 
   // Longest busy stretches, as the service proof takes them
-  localparam int DIV_LIMIT = 70;
+  localparam int DIV_LIMIT = 86;
   localparam int FILTER_LIMIT = 32;
 
   logic coefficient_read;
