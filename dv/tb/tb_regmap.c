@@ -595,9 +595,26 @@ static void check_commit_lock(int band)
     }
     expect_write("RATE after the commit", base + DWK_RATE, 0x08888889u, 0xF, 0, LOCAL);
 
+    /* The boundary left a dump: its W1C bit and the summary, which a write cannot clear */
+    expect_read("DUMP_READY", DWK_GLOBAL_BASE + DWK_DUMP_READY(band), 1u << channel, ALL_ONES, 0,
+                LOCAL);
+    expect_write("IRQ_STATUS", DWK_GLOBAL_BASE + DWK_IRQ_STATUS, DWK_IRQ_DUMP_READY, 0xF, 0,
+                 LOCAL);
+    expect_read("IRQ_STATUS", DWK_GLOBAL_BASE + DWK_IRQ_STATUS, DWK_IRQ_DUMP_READY,
+                DWK_IRQ_DUMP_READY, 0, LOCAL);
+    expect_write("DUMP_READY", DWK_GLOBAL_BASE + DWK_DUMP_READY(band), ~(1u << channel), 0xF, 0,
+                 LOCAL);
+    expect_read("DUMP_READY", DWK_GLOBAL_BASE + DWK_DUMP_READY(band), 1u << channel, ALL_ONES, 0,
+                LOCAL);
+    expect_write("DUMP_READY", DWK_GLOBAL_BASE + DWK_DUMP_READY(band), 1u << channel, 0xF, 0,
+                 LOCAL);
+    expect_read("DUMP_READY", DWK_GLOBAL_BASE + DWK_DUMP_READY(band), 0, ALL_ONES, 0, LOCAL);
+    expect_read("IRQ_STATUS", DWK_GLOBAL_BASE + DWK_IRQ_STATUS, 0, DWK_IRQ_DUMP_READY, 0, LOCAL);
+
     /* Stop, then the staging back to zero */
     expect_write("COMMIT", base + DWK_COMMIT, stop_command, 0xF, 0, LOCAL);
     wait_commit(base);
+    expect_write("DUMP_READY", DWK_GLOBAL_BASE + DWK_DUMP_READY(band), ALL_ONES, 0xF, 0, LOCAL);
     for (int index = 0; index < STAGING_COUNT; index++) {
         expect_write(staging[index].name, base + staging[index].address, 0, 0xF, 0, LOCAL);
     }
