@@ -29,8 +29,9 @@ def bases(index, words):
 
 
 def build_case(num_bands, lengths=LENGTHS, epochs=EPOCHS, words=WORDS_PER_CODE,
-               integrations=INTEGRATIONS, seed=SEED):
-    """Every channel of the last band on memory codes, the other band silent."""
+               integrations=INTEGRATIONS, seed=SEED, scrub=0):
+    """Every channel of the last band on memory codes, the other band silent. A
+    scrub interval other than zero runs the scrubber from the load on."""
     generator = np.random.default_rng(seed)
     band = num_bands - 1
     period = int(max(lengths) * epochs * 3)
@@ -58,6 +59,9 @@ def build_case(num_bands, lengths=LENGTHS, epochs=EPOCHS, words=WORDS_PER_CODE,
     # Code words after the clear
     scenario.read(20, sc.code_control(band, model.CODE_STATUS), 0, 1)
     scenario.wait_code_ready(LOAD_START - 100, band)
+    if scrub:
+        scenario.write(LOAD_START - 50, sc.code_control(band, model.CODE_SCRUB), scrub,
+                       expect_ok=True)
     time = LOAD_START
     for index, (_, pilot, data) in enumerate(tracks):
         pilot_base, data_base = bases(index, words)
