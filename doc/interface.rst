@@ -694,12 +694,14 @@ stays set.
 
 The scrubber reads one word every INTERVAL cycles, in address order with wrap,
 from word 0 after reset. The first scrub read is requested INTERVAL cycles
-after the write of CODE_SCRUB and each further one INTERVAL cycles after the
-previous scrub read, which is later when the scrub request waits for other
-accesses (Section 9). No other access is granted in the three cycles after a
-scrub read. When the word has a single-bit error, the corrected word with
-fresh check bits is written back at the end of them, so the read and its
-write-back form a locked pair that no other access can enter.
+after the cycle in which the write of CODE_SCRUB completes, and each further
+one INTERVAL cycles after the previous scrub read was granted. A request that
+waits for other accesses (Section 9) delays the ones after it. No other access
+is granted in the three cycles after a scrub read, so an INTERVAL below 4
+gives one scrub read every four cycles. When the word has a single-bit error,
+the corrected word with fresh check bits is written back at the end of those
+three cycles, so the read and its write-back form a locked pair that no other
+access can enter.
 
 A memory-code generator reads the code SRAM only while its channel is ARMED or
 in RUN. It fetches its first two words while ARMED and keeps a copy of the

@@ -52,7 +52,7 @@ The features and the tests that cover them are listed below.
        count saturation, underrun flags, reset in traffic
      - ``code_sram``, ``code_sram_seed2``, ``code_sram_random_init``,
        ``code_sram_underrun``, ``code_memory_scrub``,
-       ``code_memory_random_init``
+       ``code_memory_random_init``, ``make formal`` (``sram``)
    * - Front end: tick, strobe fault and skew, 64-bit count
      - ``fe``, ``top_errors_reset``, ``make formal`` (``fe_count``)
    * - NCOs, pending sets, aiding, clamp, one-shot slew

@@ -82,6 +82,7 @@ bind dwk_code_sram dwk_code_sram_chk #(
     .scrub_req  (scrub_req),
     .scrub_grant(scrub_grant),
     .scrub_addr (scrub_addr),
+    .locked     (locked),
     .writeback  (writeback),
     .ready      (ready),
     .ram_en     (ram_en),

@@ -122,7 +122,7 @@ module dwk_code_sram
   logic             [CODE_CHECK_W-1:0] corrected_check;
 
   assign syndrome = check_word[STORED_W-1:CODE_WORD_W] ^ check_bits(check_word[CODE_WORD_W-1:0]);
-  assign check_error = $onehot(syndrome);
+  assign check_error = syndrome != '0 && (syndrome & (syndrome - 1'b1)) == '0;
   assign data_error = flips != '0;
   assign single = data_error || check_error;
   assign double = syndrome != '0 && !single;

@@ -25,6 +25,7 @@ module dwk_code_sram_chk
     input logic                                    scrub_req,
     input logic                                    scrub_grant,
     input logic [CODE_ADDR_W-1:0]                  scrub_addr,
+    input logic                                    locked,
     input logic                                    writeback,
     input logic                                    ready,
     input logic                                    ram_en,
@@ -74,6 +75,11 @@ module dwk_code_sram_chk
       fill_grant |-> fill_req && !host_req && gen_req == '0)
   else $error("code SRAM fill grant out of order");
 
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready && !locked && (gen_req != '0 || host_req || fill_req || scrub_req) |-> any_grant)
+  else $error("code SRAM idle with a request pending");
+
   a_scrub_grant_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       scrub_grant |-> scrub_req && !fill_req && !host_req && gen_req == '0)
@@ -94,6 +100,14 @@ module dwk_code_sram_chk
       scrub_grant, 3
   ) && !any_grant ##1 ram_en && ram_we)
   else $error("scrub write-back outside its locked pair");
+
+  a_array_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
+      ready
+  ) && ram_en && ram_we |-> $past(
+      host_grant && host_write || writeback
+  ))
+  else $error("code SRAM written by neither a window write nor a write-back");
 
   // ===========================================================================
   // Clear

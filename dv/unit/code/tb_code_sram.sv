@@ -163,6 +163,8 @@ module tb_code_sram;
   int unsigned host_before_scrub = 0;
   int unsigned scrub_behind_generator = 0;
   int unsigned writebacks = 0;
+  int unsigned scrub_written_at = 0;
+  int unsigned first_scrub_at = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -170,6 +172,13 @@ module tb_code_sram;
       double_pulses += int'(ecc_double);
       underrun_pulses += int'(code_underrun);
       writebacks += int'(u_code.u_sram.writeback);
+      if (code_regs.ack[0] && code_regs.write && code_regs.addr == SCRUB) begin
+        scrub_written_at = cycle;
+        first_scrub_at   = 0;
+      end
+      if (u_code.u_sram.scrub_grant && first_scrub_at == 0) begin
+        first_scrub_at = cycle;
+      end
       if (u_code.u_sram.host_req && (u_code.u_sram.locked || u_code.u_sram.writeback)) begin
         host_waits_in_lock++;
       end
@@ -594,6 +603,15 @@ module tb_code_sram;
         flip(word, index);
         flip(word, index + 40);
       end
+    end
+    // The first scrub read comes INTERVAL cycles after the write completes
+    expect_write(SCRUB, 32'd7, 4'hF, 1'b0);
+    repeat (10) @(posedge clk);
+    if (first_scrub_at - scrub_written_at != 7) begin
+      fail($sformatf(
+           "first scrub read %0d cycles after the write of an interval of 7",
+           first_scrub_at - scrub_written_at
+           ));
     end
     read_reg(SCRUB_ADDR, value);
     expect_write(SCRUB, 32'h1, 4'hF, 1'b0);
