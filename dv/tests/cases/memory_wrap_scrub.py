@@ -12,4 +12,4 @@ wrap = sc.load_case(str(Path(__file__).with_name("memory_wrap.py")))
 # L mod 64 = 1 on every generator, and the scrubber asking for the memory in
 # every cycle that the generators leave free
 def build(num_bands):
-    return wrap.build_case(num_bands, lengths=(10177,), seed=8, scrub=1)
+    return wrap.build_case(num_bands, lengths=(10177,), seed=1, scrub=1)
