@@ -70,8 +70,8 @@ module dwk_code_window
 
   // Generator
   // A memory code fills the window only once its first word has arrived
-  assign fill  = (fill_count != '0) && source_ready;
-  assign shift = fill || window_step;
+  assign fill  = (fill_count != '0);
+  assign shift = fill && source_ready || window_step;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,7 +141,7 @@ module dwk_code_window
       fill_count <= '0;
     end else if (arm) begin
       fill_count <= FILL_CHIPS;
-    end else if (fill) begin
+    end else if (fill && source_ready) begin
       fill_count <= fill_count - 1'b1;
     end
   end
