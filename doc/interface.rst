@@ -703,10 +703,10 @@ the corrected word with fresh check bits is written back at the end of those
 three cycles, so the read and its write-back form a locked pair that no other
 access can enter.
 
-A memory-code generator reads the code SRAM only while its channel is ARMED or
-in RUN. It fetches its first two words while ARMED and keeps a copy of the
-first word for the wrap, and it fetches every further word when it enters the
-word before, so each fetch has at least 64 chips of slack. A generator that
+A memory-code generator fetches its first two words once its channel is
+armed and keeps a copy of the first word for the wrap. It fetches every further
+word when it enters the word before, so each fetch has at least 64 chips of
+slack, and it reads nothing once its channel has left RUN. A generator that
 steps into a word it has not received sets its CODE_UNDERRUN flag and
 CODE_UNDERRUN, which the design does not reach.
 
