@@ -400,6 +400,20 @@ module tb_code;
     end
   end
 
+  // Words still in flight when their generator was armed again
+  int unsigned stale_words = 0;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_stale
+    always @(posedge clk) begin
+      if (rst_n) begin
+        stale_words += int'(u_code.g_channel[channel].u_chan.u_pilot.u_mem.flight_stale
+                            && u_code.g_channel[channel].u_chan.u_pilot.u_mem.fetch_valid);
+        stale_words += int'(u_code.g_channel[channel].u_chan.u_data.u_mem.flight_stale
+                            && u_code.g_channel[channel].u_chan.u_data.u_mem.fetch_valid);
+      end
+    end
+  end
+
   // End of run: a full scrub pass, then every word clean and the counts
   task automatic final_checks();
     logic [APB_DATA_W-1:0] value;
@@ -431,6 +445,7 @@ module tb_code;
     end
     $display("%0d single-bit flips, %0d corrected reads, %0d scrub reads behind a generator",
              flips, value, scrub_meetings);
+    $display("%0d words discarded after a new arm", stale_words);
     if (flip_gap != 0 && flips == 0) begin
       fail("no bit was flipped");
     end
