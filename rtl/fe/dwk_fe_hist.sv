@@ -23,31 +23,34 @@ module dwk_fe_hist
 
   typedef logic [HIST_LEVELS-1:0][COUNT_W-1:0] dwk_hist_counts_t;
 
-  logic                             enable;
-  logic             [ LENGTH_W-1:0] length;
-  logic                             running;
-  logic             [ LENGTH_W-1:0] remaining;
-  logic             [WINDOWS_W-1:0] windows;
-  dwk_hist_counts_t [NUM_BANDS-1:0] counts;
-  dwk_hist_counts_t [NUM_BANDS-1:0] copies;
-  dwk_hist_counts_t [NUM_BANDS-1:0] counts_next;
-  logic                             window_end;
+  logic                                                   enable;
+  logic             [ LENGTH_W-1:0]                       length;
+  logic                                                   running;
+  logic             [ LENGTH_W-1:0]                       remaining;
+  logic             [WINDOWS_W-1:0]                       windows;
+  dwk_hist_counts_t [NUM_BANDS-1:0]                       counts;
+  dwk_hist_counts_t [NUM_BANDS-1:0]                       copies;
+  dwk_hist_counts_t [NUM_BANDS-1:0]                       counts_next;
+  logic                                                   window_end;
+  logic                                                   pending;
+  logic                                                   closing;
+  logic             [NUM_BANDS-1:0][HIST_LEVELS-1:0][1:0] increment;
 
-  logic                             access;
-  logic                             ack;
-  logic                             write;
-  logic             [         11:0] offset;
-  logic             [ LENGTH_W-1:0] wdata;
-  logic             [          3:0] strb;
-  logic             [         31:0] read_data;
-  logic                             read_ok;
-  logic                             write_ok;
-  logic                             control_write;
-  logic             [ LENGTH_W-1:0] strobe_mask;
-  logic                             enable_next;
-  logic             [ LENGTH_W-1:0] length_next;
-  logic                             restart;
-  logic                             stop;
+  logic                                                   access;
+  logic                                                   ack;
+  logic                                                   write;
+  logic             [         11:0]                       offset;
+  logic             [ LENGTH_W-1:0]                       wdata;
+  logic             [          3:0]                       strb;
+  logic             [         31:0]                       read_data;
+  logic                                                   read_ok;
+  logic                                                   write_ok;
+  logic                                                   control_write;
+  logic             [ LENGTH_W-1:0]                       strobe_mask;
+  logic                                                   enable_next;
+  logic             [ LENGTH_W-1:0]                       length_next;
+  logic                                                   restart;
+  logic                                                   stop;
 
   // ===========================================================================
   // Level counts
@@ -58,12 +61,22 @@ module dwk_fe_hist
     magnitude = code[DEC_CODE_W-1] ? ~code[LEVEL_W-1:0] : code[LEVEL_W-1:0];
   endfunction
 
+  // The level decode of a tick is registered and added in the next cycle,
+  // which keeps the decode out of the 25-bit count adders. Ticks are three
+  // cycles apart, so one stage holds every tick.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      for (int k = 0; k < HIST_LEVELS; k++) begin
+        increment[b][k] <= 2'(magnitude(sample_i[b][SAMPLE_W-1:1]) == LEVEL_W'(k)) +
+            2'(magnitude(sample_q[b][SAMPLE_W-1:1]) == LEVEL_W'(k));
+      end
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < NUM_BANDS; b++) begin
       for (int k = 0; k < HIST_LEVELS; k++) begin
-        counts_next[b][k] = counts[b][k] +
-            COUNT_W'(magnitude(sample_i[b][SAMPLE_W-1:1]) == LEVEL_W'(k)) +
-            COUNT_W'(magnitude(sample_q[b][SAMPLE_W-1:1]) == LEVEL_W'(k));
+        counts_next[b][k] = counts[b][k] + COUNT_W'(increment[b][k]);
       end
     end
   end
@@ -73,8 +86,9 @@ module dwk_fe_hist
   // ===========================================================================
   // Windows
   // ===========================================================================
-  // A register write takes effect at the end of its access, after a window
-  // that ends in the same cycle has been copied.
+  // A register write takes effect at the end of its access. The tick of that
+  // cycle still belongs to the old window, so a restart drops its pending
+  // increment unless that tick ended the window.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       running    <= 1'b0;
@@ -82,29 +96,41 @@ module dwk_fe_hist
       windows    <= '0;
       counts     <= '0;
       copies     <= '0;
+      pending    <= 1'b0;
+      closing    <= 1'b0;
       hist_ready <= 1'b0;
     end else begin
-      hist_ready <= window_end;
+      hist_ready <= pending && closing;
 
+      // Tick stage
+      pending <= tick && running;
+      closing <= window_end;
       if (tick && running) begin
-        if (window_end) begin
-          copies    <= counts_next;
-          counts    <= '0;
-          remaining <= length;
-          windows   <= windows + 1'b1;
+        remaining <= window_end ? length : remaining - 1'b1;
+      end
+
+      // Count stage
+      if (pending) begin
+        if (closing) begin
+          copies  <= counts_next;
+          counts  <= '0;
+          windows <= windows + 1'b1;
         end else begin
-          counts    <= counts_next;
-          remaining <= remaining - 1'b1;
+          counts <= counts_next;
         end
       end
 
+      // A window that ends on the tick of the write is still copied, and its
+      // count stage clears the counts.
+      if (restart || stop) begin
+        running <= restart;
+        pending <= window_end;
+        if (!window_end) begin
+          counts <= '0;
+        end
+      end
       if (restart) begin
-        running   <= 1'b1;
-        counts    <= '0;
         remaining <= (offset == HIST_CTRL) ? length : length_next;
-      end else if (stop) begin
-        running <= 1'b0;
-        counts  <= '0;
       end
     end
   end

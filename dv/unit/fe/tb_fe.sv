@@ -324,10 +324,14 @@ module tb_fe;
     foreach (hist_counts[b, k]) hist_counts[b][k] = 0;
   endtask
 
+  // HIST_READY follows the last tick of a window by two cycles
+  logic hist_ready_delay = 1'b0;
+
   always @(posedge clk) begin
-    if (checking && hist_ready !== hist_expect_ready) begin
-      fail($sformatf("hist_ready %0b, expected %0b", hist_ready, hist_expect_ready));
+    if (checking && hist_ready !== hist_ready_delay) begin
+      fail($sformatf("hist_ready %0b, expected %0b", hist_ready, hist_ready_delay));
     end
+    hist_ready_delay = rst_n && hist_expect_ready;
     hist_expect_ready = 1'b0;
     if (!rst_n) begin
       hist_enable = 1'b0;
