@@ -34,7 +34,8 @@ says plainly that it is not yet tested. Test names are those of
        takes it at the wrap while prefetching B + 1.
      - ``code_wrap``: 24 generators started on one sample with memory
        codes of L mod 64 = 1, 2 and 3 at 10.23 Mcps, chips and replicas
-       exact and no CODE_UNDERRUN.
+       exact and no CODE_UNDERRUN. ``top_memory_wrap`` and
+       ``top_memory_wrap_d``: the same at the top level, dumps bit-exact.
    * - DR-2
      - high
      - K counted in epochs only. A 1,023-chip code at 10.23 Mcps with K = 1
