@@ -60,6 +60,9 @@
 #define DWK_IRQ_ECC_SINGLE           (1u << 18)
 #define DWK_IRQ_ECC_DOUBLE           (1u << 19)
 #define DWK_IRQ_CODE_UNDERRUN        (1u << 20)
+#define DWK_IRQ_MASK                 0x001FFFFFu
+#define DWK_CHANNELS                 12u
+#define DWK_CHANNEL_MASK             0x00000FFFu
 #define DWK_IRQ_SUMMARIES            (DWK_IRQ_DUMP_READY | DWK_IRQ_LOCK_LOSS)
 
 /* ===========================================================================
@@ -421,6 +424,7 @@
 #define DWK_CODE_SCRUB_MASK          0x00FFFFFFu
 #define DWK_CODE_ADDR_MASK           0x00000FFFu
 #define DWK_CODE_COUNT_MASK          0x0000FFFFu
+#define DWK_CODE_UNDERRUN_MASK       0x00FFFFFFu
 #define DWK_CODE_CLEAR_SINGLE        (1u << 0)
 #define DWK_CODE_CLEAR_DOUBLE        (1u << 1)
 #define DWK_CODE_CLEAR_UNDERRUN      (1u << 2)
