@@ -78,7 +78,10 @@ address (including band 1 in build S and the not-yet-built units listed in
 Section 10), a write to a read-only register, a locked staging register, a
 command register (COMMIT, SLEW, EPOCH_CTRL, PPS_CTRL) written with ``pstrb``
 other than 0xF, and the cases named in the register tables. Reads of unmapped
-addresses return zero, and a read of the write-only COMMIT returns zero. Byte
+addresses return zero, and a read of a write-only register (COMMIT, ACQ_CMD,
+CODE_CLEAR) returns zero without an error. Every register resets to zero
+unless its table says otherwise, and IRQ_ENABLE stores one bit per cause
+(bits 20:0). Byte
 strobes are honoured on every read-write register, and staging bits outside
 the defined fields are not stored and read as zero. A register read returns
 the value of the APB setup cycle. In build S the band-1 registers of the
@@ -625,7 +628,8 @@ window in progress are discarded. A write takes effect at the end of its
 access (the cycle with PREADY high), and a tick in that cycle still belongs to
 the previous window. A window spans LENGTH ticks. At its end the
 counts are copied to HIST_COUNT, HIST_READY is set, WINDOWS advances, and the
-next window starts with the next tick. Clearing ENABLE or writing a LENGTH of
+next window starts with the next tick. The copy and HIST_READY follow the
+tick of the window's last sample within four cycles. Clearing ENABLE or writing a LENGTH of
 zero stops the windows, and HIST_COUNT keeps the last copy. RUNNING is set
 while a window is in progress. Reset clears the counts and the copies.
 
