@@ -316,12 +316,9 @@ module tb_code_checks
     // gaps are listed instead and at least one must occur: each is a scrub read
     // that waited for a generator asking in the same cycle. With from_write set,
     // the scrubber started from word 0 at the last CODE_SCRUB write, which
-    // completed at edge E (scrub_written holds E - 1). The read of word first
-    // is then granted in cycle E + (first + 1) * spacing, its write-back in the
-    // third cycle after it, and the array changes at the edge that ends that
-    // cycle, five cycles after scrub_written counts from. The specification
-    // does not say whether the interval counts from cycle E or from the last
-    // cycle of the access, so one cycle earlier is also taken.
+    // completed in cycle C (scrub_written). The read of word first is then
+    // granted in cycle n = C + (first + 1) * spacing, its write-back takes the
+    // array in cycle n + 4, and the array changes at the edge that ends it.
     task automatic watch(int first, int last, int spacing, bit meet, bit from_write,
                          longint unsigned stamp);
       longint unsigned repaired[$];
@@ -344,7 +341,7 @@ module tb_code_checks
       end
       if (from_write) begin
         longint expected = longint'(scrub_written) + longint'(spacing) * (first + 1) + 5;
-        if (longint'(repaired[0]) != expected && longint'(repaired[0]) != expected - 1) begin
+        if (longint'(repaired[0]) != expected) begin
           fail($sformatf("word %0d repaired %0d cycles after the CODE_SCRUB write, expected %0d",
                          first, repaired[0] - scrub_written, expected - longint'(scrub_written)));
         end

@@ -178,12 +178,14 @@ def build(num_bands):
             scenario.watch(time + 2, band, first, first + WATCHED_WORDS - 1,
                            max(interval, 4), from_write=first == SCRUB_PACES[0][1])
         if interval == SCRUB_PACES[0][0]:
-            seen = time + (DOUBLE_WORD + first) // 2 * interval // 3
+            # After the watched words, so that no APB access delays the pass
+            seen = time + (first + WATCHED_WORDS + 100) * interval // 3
             for band in range(num_bands):
                 scenario.read(seen, sc.code_control(band, model.CODE_ECC_DOUBLE), 1, 0xFFFF)
                 scenario.read(seen + 1, sc.code_control(band, model.CODE_ECC_DOUBLE_ADDR),
                               DOUBLE_WORD, 0xFFF)
-                scenario.read(seen + 2, sc.code_control(band, model.CODE_ECC_SINGLE), 0, 0xFFFF)
+                scenario.read(seen + 2, sc.code_control(band, model.CODE_ECC_SINGLE),
+                              WATCHED_WORDS, 0xFFFF)
                 scenario.read(seen + 3, sc.code_word_address(band, DOUBLE_WORD, True), 1 << 8)
                 scenario.write_code_word(seen + 4, band, DOUBLE_WORD, 0)
                 seen += 6
