@@ -14,6 +14,7 @@ PERIOD = 30690
 START = 6000
 PILOT_BASE = 100
 DATA_BASE = 400
+RESTART_BASE = 700
 REWRITE_PERIOD = 3
 RESTART_PERIOD = 7
 INTEGRATIONS = 11
@@ -24,6 +25,11 @@ INTEGRATIONS = 11
 # The second word is fetched again at the wrap and a steady word once a period,
 # so both take effect from the next period on.
 REWRITTEN = (0, 1, 50)
+
+# The restart moves the pilot to a second copy of the original code. It comes
+# at a boundary, which is a wrap, where the generator has just fetched the
+# rewritten second word of the old copy, so a word kept from before the new
+# arm would show as 64 wrong chips.
 
 
 def build(num_bands):
@@ -39,6 +45,7 @@ def build(num_bands):
     scenario.wait_code_ready(1400, BAND)
     time = scenario.load_code(1500, BAND, PILOT_BASE, pilot.chips)
     time = scenario.load_code(time, BAND, DATA_BASE, data.chips)
+    time = scenario.load_code(time, BAND, RESTART_BASE, pilot.chips)
     time, _ = scenario.commit(time + 10, BAND, 0, model.START, track.config)
     scenario.wait_commit(time + 450, BAND)
 
@@ -63,10 +70,11 @@ def build(num_bands):
     channel.config = replace(channel.config, pilot=replace(channel.config.pilot, image=image))
     channel.cached = None
 
-    # A restart arms the generator again, and it reads the new first word
+    # A restart arms the generator again on the second copy
     channel.advance(START + RESTART_PERIOD * PERIOD)
     boundary = channel.next_boundary()
     restart = sc.follow(track, boundary + 3000)
+    restart = replace(restart, pilot=replace(restart.pilot, base=RESTART_BASE))
     scenario.commit(boundary - 9000, BAND, 0, model.START, restart)
     scenario.wait_commit(boundary + 450, BAND)
     scenario.end(end)
@@ -75,9 +83,6 @@ def build(num_bands):
     dumps = channel.dumps
     if len(dumps) < INTEGRATIONS - 4:
         raise AssertionError(f"{len(dumps)} dumps")
-    expected = pilot.chips.copy()
-    for index in REWRITTEN:
-        expected[model.CODE_WORD_CHIPS * index:model.CODE_WORD_CHIPS * (index + 1)] ^= 1
-    if not np.array_equal(channel.config.pilot.chips(), expected):
-        raise AssertionError("the restarted channel does not read every rewritten word")
+    if not np.array_equal(channel.config.pilot.chips(), pilot.chips):
+        raise AssertionError("the restarted channel does not read the second copy")
     return scenario
