@@ -166,41 +166,57 @@ module tb_top;
                              strobe_kind, strobe_value) == 4;
   endtask
 
+  // The tasks below and the APB driver can write one input twice in a time
+  // step, where the last write must take effect. Verilator keeps the first of
+  // such writes from a task, so the tasks write copies, and a process of its
+  // own passes them on.
+  logic [NUM_BANDS-1:0]      fe_strobe_drive = '0;
+  logic [NUM_BANDS-1:0][3:0] fe_i_drive = '0;
+  logic [NUM_BANDS-1:0][3:0] fe_q_drive = '0;
+  logic                      psel_drive = 1'b0;
+
+  always @(fe_strobe_drive, fe_i_drive, fe_q_drive, psel_drive) begin
+    fe_strobe <= fe_strobe_drive;
+    fe_i      <= fe_i_drive;
+    fe_q      <= fe_q_drive;
+    psel      <= psel_drive;
+  end
+
   // Drives one tick and the two quiet cycles of its slot
   task automatic tick(input logic [15:0] codes, input int fault, input int skew);
     for (int band = 0; band < NUM_BANDS; band++) begin
-      fe_i[band] <= codes[8*band+4+:4];
-      fe_q[band] <= codes[8*band+:4];
+      fe_i_drive[band] = codes[8*band+4+:4];
+      fe_q_drive[band] = codes[8*band+:4];
     end
-    fe_strobe <= '1;
+    fe_strobe_drive = '1;
     if (skew != 0 && NUM_BANDS > 1) begin
-      fe_strobe[NUM_BANDS-1] <= 1'b0;
+      fe_strobe_drive[NUM_BANDS-1] = 1'b0;
     end
     for (int offset = 1; offset <= 2; offset++) begin
       @(posedge clk);
-      fe_strobe <= '0;
+      fe_strobe_drive = '0;
       if (fault == offset || (skew == offset && NUM_BANDS > 1)) begin
-        fe_strobe <= (fault == offset) ? '1 : NUM_BANDS'(1) << (NUM_BANDS - 1);
+        fe_strobe_drive = (fault == offset) ? '1 : NUM_BANDS'(1) << (NUM_BANDS - 1);
 
         // Other codes beside a stray strobe show whether it was taken
-        fe_i <= ~fe_i;
-        fe_q <= ~fe_q;
+        fe_i_drive = ~fe_i_drive;
+        fe_q_drive = ~fe_q_drive;
       end
     end
     @(posedge clk);
-    fe_strobe <= '0;
+    fe_strobe_drive = '0;
   endtask
 
   task automatic hold_reset(input int cycles);
     rst_n <= 1'b0;
     for (int index = 0; index < cycles; index++) begin
       // Strobes keep coming while the block is in reset and must be ignored
-      fe_strobe <= (index % 3 == 0) ? '1 : '0;
-      fe_i <= '0;
-      fe_q <= '0;
+      fe_strobe_drive = (index % 3 == 0) ? '1 : '0;
+      fe_i_drive = '0;
+      fe_q_drive = '0;
       @(posedge clk);
     end
-    fe_strobe <= '0;
+    fe_strobe_drive = '0;
     rst_n <= 1'b1;
     segment++;
     issued = 0;
@@ -284,7 +300,7 @@ module tb_top;
     if (idle) begin
       repeat ($urandom_range(IDLE_MAX)) @(posedge clk);
     end
-    psel <= 1'b1;
+    psel_drive = 1'b1;
     penable <= 1'b0;
     pwrite <= write;
     paddr <= address;
@@ -309,7 +325,7 @@ module tb_top;
     end
     read_data = prdata;
     error = pslverr;
-    psel <= 1'b0;
+    psel_drive = 1'b0;
     penable <= 1'b0;
   endtask
 

@@ -275,16 +275,31 @@ module tb_acq_unit #(
     acq_regs.strb  = '0;
   end
 
+  // Back-to-back requests clear and set these in one time step. Verilator
+  // keeps the first of two such writes from a task, so the bus follows copies
+  // from a process of its own, which leaves the last write in force.
+  logic req_drive = 1'b0;
+  logic write_drive = 1'b0;
+  logic [31:0] wdata_drive = '0;
+  logic [3:0] strb_drive = '0;
+
+  always @(req_drive, write_drive, wdata_drive, strb_drive) begin
+    acq_regs.req   <= req_drive;
+    acq_regs.write <= write_drive;
+    acq_regs.wdata <= wdata_drive;
+    acq_regs.strb  <= strb_drive;
+  end
+
   // Called right after an edge. The request is held until the edge at which
   // ack is seen, and the response is sampled at that edge.
   task automatic bus(input logic write, input logic [11:0] offset, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
     int unsigned waited = 0;
-    acq_regs.req[0] <= 1'b1;
-    acq_regs.write  <= write;
-    acq_regs.addr   <= BASE | APB_ADDR_W'(offset);
-    acq_regs.wdata  <= wdata;
-    acq_regs.strb   <= strb;
+    acq_regs.addr <= BASE | APB_ADDR_W'(offset);
+    req_drive   = 1'b1;
+    write_drive = write;
+    wdata_drive = wdata;
+    strb_drive  = strb;
     do begin
       @(posedge clk);
       waited++;
@@ -294,11 +309,12 @@ module tb_acq_unit #(
       end
     end while (!acq_regs.ack[0]);
     rdata = acq_regs.rdata[0];
-    err   = acq_regs.err[0];
-    acq_regs.req[0] <= 1'b0;
-    acq_regs.write  <= 1'b0;
-    acq_regs.wdata  <= '0;
-    acq_regs.strb   <= '0;
+    err = acq_regs.err[0];
+
+    req_drive = 1'b0;
+    write_drive = 1'b0;
+    wdata_drive = '0;
+    strb_drive = '0;
   endtask
 
   task automatic read_register(input logic [11:0] offset, output logic [31:0] value);

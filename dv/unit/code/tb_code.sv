@@ -260,6 +260,7 @@ module tb_code;
   // Check bits built from the rule, not from the design's table
   logic [CODE_CHECK_W-1:0] columns[CODE_WORD_W];
   int unsigned scrub_interval = 0;
+  int unsigned fixed_gap = 0;
   int unsigned flip_gap = 0;
   int unsigned flips = 0;
   int unsigned scrub_meetings = 0;
@@ -559,6 +560,28 @@ module tb_code;
   // Sample sequence
   // ===========================================================================
 
+  // A sample writes the channel inputs one channel at a time, in a loop, and
+  // only some of such writes from a task take effect in Verilator. The task
+  // writes copies instead, and a process of its own passes them on.
+  logic          [NUM_CHANNELS-1:0]             arm_drive = '0;
+  logic          [NUM_CHANNELS-1:0]             start_drive = '0;
+  logic          [NUM_CHANNELS-1:0]             boundary_drive = '0;
+  logic          [NUM_CHANNELS-1:0]             running_drive = '0;
+  logic          [NUM_CHANNELS-1:0]             chip_advance_drive = '0;
+  logic          [NUM_CHANNELS-1:0][FRAC_W-1:0] code_frac_drive = '0;
+  dwk_chan_cfg_t [NUM_CHANNELS-1:0]             cfg_drive = '0;
+
+  always @(arm_drive, start_drive, boundary_drive, running_drive, chip_advance_drive,
+           code_frac_drive, cfg_drive) begin
+    chan.arm          <= arm_drive;
+    chan.start        <= start_drive;
+    chan.boundary     <= boundary_drive;
+    chan.running      <= running_drive;
+    chan.chip_advance <= chip_advance_drive;
+    chan.code_frac    <= code_frac_drive;
+    chan.cfg          <= cfg_drive;
+  end
+
   // One sample: tick in cycle k, NCO fraction and arms from edge k+1, running
   // fields from edge k+2.
   task automatic run_sample(input int sample);
@@ -569,8 +592,8 @@ module tb_code;
         index_mode[channel]   = NO_CHECK;
         replica_mode[channel] = NO_CHECK;
       end
-      rst_n        <= 1'b0;
-      chan.running <= '0;
+      rst_n <= 1'b0;
+      running_drive = '0;
       repeat (2) @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
@@ -581,26 +604,26 @@ module tb_code;
     time_bus.tick  <= 1'b1;
     time_bus.t_now <= TIME_W'(sample);
     for (int channel = 0; channel < channels; channel++) begin
-      chan.chip_advance[channel] <= 1'(field[channel][F_ADVANCE]);
-      chan.start[channel]        <= (field[channel][F_ACTION] == START);
+      chip_advance_drive[channel] = 1'(field[channel][F_ADVANCE]);
+      start_drive[channel]        = (field[channel][F_ACTION] == START);
       starts += int'(field[channel][F_ACTION] == START);
     end
     @(posedge clk);
 
     // Cycle k+1
-    time_bus.tick     <= 1'b0;
-    chan.start        <= '0;
-    chan.chip_advance <= NUM_CHANNELS'($urandom);
+    time_bus.tick <= 1'b0;
+    start_drive        = '0;
+    chip_advance_drive = NUM_CHANNELS'($urandom);
     for (int channel = 0; channel < channels; channel++) begin
       int assignment;
       assignment = int'(field[channel][F_ASSIGNMENT]);
-      chan.code_frac[channel] <= FRAC_W'(field[channel][F_FRACTION]);
-      chan.boundary[channel]  <= 1'(field[channel][F_BOUNDARY]);
-      chan.running[channel]   <= (field[channel][F_MODE] == CHECK_RUN);
+      code_frac_drive[channel]  = FRAC_W'(field[channel][F_FRACTION]);
+      boundary_drive[channel]   = 1'(field[channel][F_BOUNDARY]);
+      running_drive[channel]    = (field[channel][F_MODE] == CHECK_RUN);
       if (field[channel][F_ACTION] == ARM) begin
-        chan.arm[channel]       <= 1'b1;
-        chan.cfg[channel].pilot <= pilot_codes[assignment];
-        chan.cfg[channel].data  <= data_codes[assignment];
+        arm_drive[channel] = 1'b1;
+        cfg_drive[channel].pilot = pilot_codes[assignment];
+        cfg_drive[channel].data = data_codes[assignment];
         arms++;
       end
 
@@ -617,17 +640,17 @@ module tb_code;
     @(posedge clk);
 
     // Cycle k+2
-    chan.arm      <= '0;
-    chan.boundary <= '0;
+    arm_drive      = '0;
+    boundary_drive = '0;
     for (int channel = 0; channel < channels; channel++) begin
-      chan.cfg[channel].pilot_weights.w0 <= WEIGHT_W'(field[channel][F_PILOT_WEIGHTS]);
-      chan.cfg[channel].pilot_weights.w1 <= WEIGHT_W'(field[channel][F_PILOT_WEIGHTS+1]);
-      chan.cfg[channel].pilot_weights.w6 <= WEIGHT_W'(field[channel][F_PILOT_WEIGHTS+2]);
-      chan.cfg[channel].data_weights.w0 <= WEIGHT_W'(field[channel][F_DATA_WEIGHTS]);
-      chan.cfg[channel].data_weights.w1 <= WEIGHT_W'(field[channel][F_DATA_WEIGHTS+1]);
-      chan.cfg[channel].data_weights.w6 <= WEIGHT_W'(field[channel][F_DATA_WEIGHTS+2]);
-      chan.cfg[channel].early_spacing <= SPACING_E_W'(field[channel][F_EARLY]);
-      chan.cfg[channel].very_early_spacing <= SPACING_V_W'(field[channel][F_VERY_EARLY]);
+      cfg_drive[channel].pilot_weights.w0 = WEIGHT_W'(field[channel][F_PILOT_WEIGHTS]);
+      cfg_drive[channel].pilot_weights.w1 = WEIGHT_W'(field[channel][F_PILOT_WEIGHTS+1]);
+      cfg_drive[channel].pilot_weights.w6 = WEIGHT_W'(field[channel][F_PILOT_WEIGHTS+2]);
+      cfg_drive[channel].data_weights.w0 = WEIGHT_W'(field[channel][F_DATA_WEIGHTS]);
+      cfg_drive[channel].data_weights.w1 = WEIGHT_W'(field[channel][F_DATA_WEIGHTS+1]);
+      cfg_drive[channel].data_weights.w6 = WEIGHT_W'(field[channel][F_DATA_WEIGHTS+2]);
+      cfg_drive[channel].early_spacing = SPACING_E_W'(field[channel][F_EARLY]);
+      cfg_drive[channel].very_early_spacing = SPACING_V_W'(field[channel][F_VERY_EARLY]);
 
       replica_mode[channel] = int'(field[channel][F_MODE]);
       sample_of_replica[channel] = sample;
@@ -639,7 +662,7 @@ module tb_code;
       end
     end
 
-    gap = $urandom_range(GAP_MAX, GAP_MIN);
+    gap = (fixed_gap != 0) ? fixed_gap : $urandom_range(GAP_MAX, GAP_MIN);
     repeat (gap - 2) @(posedge clk);
   endtask
 
@@ -650,6 +673,7 @@ module tb_code;
     end
     void'($value$plusargs("scrub=%d", scrub_interval));
     void'($value$plusargs("flips=%d", flip_gap));
+    void'($value$plusargs("gap=%d", fixed_gap));
     read_codes(folder);
     read_image(folder);
     open_samples(folder);
