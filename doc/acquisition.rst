@@ -279,10 +279,16 @@ Each pass loads the 256 half chips of its hypotheses into the replica delay
 line in 256 cycles, while the correlators of the previous pass are drained
 one per cycle into the power unit and the peak search. It then streams the
 16,368 samples at one per cycle. Before the load, five cycles place the
-replica buffer's read position at the pass's first half chip, and one drain
-after the last pass ends the job. A pass therefore takes 16,629 cycles, and
-a bin of 32 passes 532,128 cycles (532,384 for a job of one such bin),
-within the budget of 16,668 cycles per pass and 533,376 per bin.
+replica buffer's read position at the pass's first half chip. After the last
+pass, a final drain takes one cycle for each hypothesis of that pass, and the
+result follows the last drained correlator through the power unit and the
+peak search. A pass therefore takes 16,629 cycles, and a bin of 32 passes
+532,128 cycles (532,384 for a job of one such bin), within the budget of
+16,668 cycles per pass and 533,376 per bin.
+
+The final drain has ended before the result is written, so the search of the
+next job starts as soon as its own capture and fill are done, however short
+the last pass and the fill.
 
 7.3 Abort
 ---------

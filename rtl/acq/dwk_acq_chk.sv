@@ -5,7 +5,9 @@
 module dwk_acq_chk #(
     parameter  int NUM_BANDS  = 2,
     parameter  int PASS_LIMIT = 16_668,
-    localparam int LEVEL_W    = 3
+    localparam int LEVEL_W    = 3,
+    localparam int BIN_W      = 8,
+    localparam int HYP_W      = 15
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,6 +40,9 @@ module dwk_acq_chk #(
     input logic                 feed_en,
     input logic                 search_start,
     input logic                 search_busy,
+    input logic                 search_done,
+    input logic [    BIN_W-1:0] bin_count,
+    input logic [    HYP_W-1:0] hyp_count,
     input logic                 pass_start,
     input logic                 dec_band,
     input logic [          3:0] dec_shift,
@@ -47,6 +52,12 @@ module dwk_acq_chk #(
 );
 
   localparam logic [LEVEL_W-1:0] FULL = LEVEL_W'(4);
+  localparam int PASS_HYPS = 256;
+  localparam int PASS_SHIFT = 8;
+
+  // Final drain of one pass, then the sequence, array and power stages and
+  // the peak search with its 32 steps of the threshold product
+  localparam int END_LIMIT = PASS_HYPS + 80;
 
   // ===========================================================================
   // Bookkeeping
@@ -57,6 +68,13 @@ module dwk_acq_chk #(
   logic        result_gone;
   int unsigned pass_cycles;
   int unsigned answer_wait;
+  logic        search_open;
+  int unsigned search_wait;
+  int unsigned search_limit;
+
+  // Every pass within its budget, and the end of the job after the last one
+  assign search_limit = int'(bin_count) * ((int'(hyp_count) + PASS_HYPS - 1) >> PASS_SHIFT) *
+      PASS_LIMIT + END_LIMIT;
 
   assign result_gone = result_push || engine_abort;
 
@@ -65,6 +83,8 @@ module dwk_acq_chk #(
       job_open    <= 1'b0;
       pass_cycles <= 0;
       answer_wait <= 0;
+      search_open <= 1'b0;
+      search_wait <= 0;
     end else begin
       if (engine_start) begin
         job_open <= 1'b1;
@@ -73,6 +93,12 @@ module dwk_acq_chk #(
       end
       pass_cycles <= (pass_start || !search_busy) ? 0 : pass_cycles + 1;
       answer_wait <= (req && !ack) ? answer_wait + 1 : 0;
+      if (search_start) begin
+        search_open <= 1'b1;
+      end else if (search_done || engine_abort) begin
+        search_open <= 1'b0;
+      end
+      search_wait <= (search_start || !search_open) ? 0 : search_wait + 1;
     end
   end
 
@@ -183,5 +209,14 @@ module dwk_acq_chk #(
   a_pass_length :
   assert property (@(posedge clk) disable iff (!rst_n) pass_cycles < PASS_LIMIT)
   else $error("pass longer than %0d cycles", PASS_LIMIT);
+
+  a_search_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) search_start |-> !search_busy)
+  else $error("search started while the last job's sequence still runs");
+
+  // Reported once, when the open search reaches its limit
+  a_search_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) search_open |-> search_wait != search_limit)
+  else $error("search not ended within %0d cycles", search_limit);
 
 endmodule

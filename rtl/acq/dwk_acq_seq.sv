@@ -81,6 +81,8 @@ module dwk_acq_seq
   logic       [       HYP_W-1:0] drain_hyp;
 
   logic                          pass_end;
+  logic                          draining;
+  logic       [PASS_COUNT_W-1:0] drain_index;
   logic                          bin_last;
   logic                          job_last;
   logic       [         HYP_W:0] start_plus;
@@ -181,8 +183,13 @@ module dwk_acq_seq
         SEQ_LOAD, SEQ_FINAL: begin
           index     <= index + 1'b1;
           drain_hyp <= (drain_hyp + 1'b1 == two_l) ? '0 : drain_hyp + 1'b1;
-          if (index == LAST_LOAD) begin
-            state <= (state == SEQ_FINAL) ? SEQ_IDLE : SEQ_STREAM;
+          // The final drain stops at the job's last hypothesis. The engine
+          // ends the job when that power reaches the peak search, and a next
+          // job started while this drain still ran would find no sequence.
+          if (state == SEQ_FINAL && drain_index + 1'b1 == prev_count) begin
+            state <= SEQ_IDLE;
+          end else if (index == LAST_LOAD) begin
+            state <= SEQ_STREAM;
             index <= '0;
             theta_low <= '0;
             theta_carry <= 1'b0;
@@ -242,10 +249,8 @@ module dwk_acq_seq
   // ===========================================================================
   // Issue
   // ===========================================================================
-  acq_op_t                     issue_op;
-  acq_tag_t                    issue_tag;
-  logic                        draining;
-  logic     [PASS_COUNT_W-1:0] drain_index;
+  acq_op_t  issue_op;
+  acq_tag_t issue_tag;
 
   assign draining    = state == SEQ_LOAD || state == SEQ_FINAL;
   assign drain_index = PASS_COUNT_W'(index);

@@ -721,6 +721,71 @@ module tb_acq_smoke;
       end
     end
 
+    // Short fills right after a partial last pass. The next job starts while
+    // the last pass of 44 or 4 hypotheses would still drain in full.
+    begin
+      job_t partial;
+      job_t single;
+      job_t memory;
+      partial = job;
+      partial.boc = 1'b0;
+      partial.count = 300;
+      partial.tag = 60;
+      single = '{
+          memory: 0,
+          length: 1,
+          stages: 14,
+          taps1: 'h20A1,
+          taps2: 'h28D8,
+          init1: 'h3FFF,
+          init2: 'h23AC,
+          band: 1,
+          boc: 0,
+          reuse: 1,
+          shift: 0,
+          doppler: 32'h0,
+          step: 32'h0,
+          bin_total: 1,
+          first: 0,
+          count: 2,
+          threshold: 256,
+          tag: 61
+      };
+      write_job(partial);
+      write_reg(ACQ_CMD, 32'h1);
+      write_job(single);
+      do @(posedge clk); while (!acq_done);
+      check_result(partial, 0, -1, 0, 1'b1);
+      write_reg(ACQ_CMD, 32'h1);
+      wait_result(20_000);
+      gold_code(single);
+      check_result(single, 0, -1, 0, 1'b1);
+      check_reg(ACQ_STATUS, 32'h600);
+
+      // A fill of 16 words queued behind a last pass of 4
+      for (int word = 0; word < 16; word++) begin
+        for (int bit_index = 0; bit_index < 64; bit_index++) begin
+          code_bits[64*word+bit_index] = code_memory[MEMORY_BASE+word][bit_index];
+        end
+      end
+      partial.count = 260;
+      partial.tag   = 62;
+      memory        = job;
+      memory.boc    = 1'b0;
+      memory.first  = 700;
+      memory.count  = 256;
+      memory.tag    = 63;
+      write_job(partial);
+      write_reg(ACQ_CMD, 32'h1);
+      write_job(memory);
+      write_reg(ACQ_CMD, 32'h1);
+      wait_result(60_000);
+      check_result(partial, 0, -1, 0, 1'b1);
+      wait_result(20_000);
+      check_result(memory, 0, -1, 0, 1'b1);
+      check_reg(ACQ_STATUS, 32'h600);
+    end
+
     // ABORT during a capture drops the held snapshot, and a queue of four
     // refuses a fifth job
     job.reuse = 1'b0;
@@ -811,7 +876,7 @@ module tb_acq_smoke;
     check_reg(ACQ_STATUS, 32'h200);
 
     if (flush_cycles == 0) fail("no abort during a memory fill");
-    if (done_pulses != 32 || full_pulses != 1) begin
+    if (done_pulses != 36 || full_pulses != 1) begin
       fail($sformatf("%0d ACQ_DONE and %0d ACQ_QUEUE_FULL pulses", done_pulses, full_pulses));
     end
     if (errors == 0) begin
