@@ -137,8 +137,9 @@ current word and its copy of the first word after the arm, then word
 ``B + 1`` as its next word. When it enters word ``B + k`` it fetches
 ``B + k + 1`` unless ``B + k`` is the last word of the code. At the wrap it
 takes the copy of word ``B`` and fetches ``B + 1`` again. A code of at most 64
-chips is fetched once. A word in flight when the channel is armed again is
-discarded. The window fill (three chips) waits for word ``B``.
+chips is fetched once. A word that arrives in the cycle in which the
+generator enters it is used at once. A word in flight when the channel is
+armed again is discarded. The window fill (three chips) waits for word ``B``.
 
 3. Numerically Controlled Oscillators
 =====================================

@@ -59,6 +59,7 @@ bind dwk_code_mem dwk_code_mem_chk u_mem_chk (
     .in_flight  (in_flight),
     .loaded     (loaded),
     .next_valid (next_valid),
+    .arriving   (arriving),
     .crossing   (crossing)
 );
 

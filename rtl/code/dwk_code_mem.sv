@@ -54,6 +54,7 @@ module dwk_code_mem
   logic                    flight_stale;
   logic                    response_first;
   logic                    response_next;
+  logic                    arriving;
 
   // Position
   assign last_index = length - 1'b1;
@@ -112,11 +113,15 @@ module dwk_code_mem
     end
   end
 
-  // A next word is kept only while the generator is still in the word that
-  // asked for it
+  // A next word is taken while the generator is still in the word that asked
+  // for it. One that arrives in the cycle of the crossing goes straight into
+  // the current word. Dropping it instead can lock a fetch loop of nine cycles
+  // (a request behind a scrub read, four cycles of read) to the steps of a
+  // 10.23 Mcps code, so that every word is fetched again and none is kept.
   assign response_first = fetch_valid && !flight_stale && !load && request_first;
   assign response_next  = fetch_valid && !flight_stale && !load && !request_first && loaded
-                       && !advance && request_word == word;
+                       && request_word == word;
+  assign arriving = response_next && crossing;
 
   // ===========================================================================
   // Words
@@ -142,13 +147,13 @@ module dwk_code_mem
         current_word <= first_word;
         next_valid   <= 1'b0;
       end else if (crossing) begin
-        current_word <= next_word;
+        current_word <= arriving ? fetch_data : next_word;
         next_valid   <= 1'b0;
       end else if (advance) begin
         current_word <= current_word >> 1;
       end
 
-      if (response_next) begin
+      if (response_next && !crossing && !wrap) begin
         next_word  <= fetch_data;
         next_valid <= 1'b1;
       end
@@ -164,7 +169,7 @@ module dwk_code_mem
     if (!rst_n) begin
       underrun <= 1'b0;
     end else begin
-      underrun <= active && advance && !load && (!loaded || crossing && !next_valid);
+      underrun <= active && advance && !load && (!loaded || crossing && !next_valid && !arriving);
     end
   end
 

@@ -16,6 +16,7 @@ module dwk_code_mem_chk
     input logic in_flight,
     input logic loaded,
     input logic next_valid,
+    input logic arriving,
     input logic crossing
 );
 
@@ -33,7 +34,7 @@ module dwk_code_mem_chk
 
   a_word_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      active && advance && !load |-> loaded && (!crossing || next_valid))
+      active && advance && !load |-> loaded && (!crossing || next_valid || arriving))
   else $error("memory code stepped into a word not yet received");
 
 endmodule
