@@ -87,13 +87,16 @@ says plainly that it is not yet tested. Test names are those of
      - medium
      - A reuse job after reset correlates uninitialized snapshot RAM.
      - Snapshot-valid bit with band and T0.
-     - Not yet tested. The acquisition engine is not built.
+     - ``acq_reuse`` (reuse after reset, after an aborted capture and across
+       bands, a fresh capture and T0 each time), ``acq_abort``
    * - DR-9
      - high
      - BOC(1,1) on half-chip hypotheses loses 12 dB halfway between
        hypotheses, so detection falls near 40 %.
      - Sine- and cosine-phased replicas per correlator, powers summed.
-     - Not yet tested. The acquisition engine is not built.
+     - ``acq_detect`` (40 trials at 40 dB-Hz, L1-B BOC(1,1), random code
+       phase and Doppler): 34 detected, below the 95 % target, listed as a
+       known issue. ``acq_directed``, ``top_acq_boc_s``
    * - DR-10
      - medium
      - A single-port measurement FIFO breaks either the 200-cycle collection
@@ -106,7 +109,8 @@ says plainly that it is not yet tested. Test names are those of
      - A serial reload of the replica delay line gives 540,672 cycles per
        bin.
      - The delay line loads in parallel during the drain.
-     - Not yet tested. The acquisition engine is not built.
+     - ``acq_throughput`` (532,128 cycles per bin of 8,184 hypotheses),
+       ``acq_smoke``
 
 2. Findings of the Second Review
 ================================
@@ -136,8 +140,8 @@ was settled in the specification.
        the acquisition peak.
      - Two partial sums per correlator, split at the code wrap, with the
        larger power of their sum and difference.
-     - Not yet tested. The acquisition engine is not built, and the rule is
-       in its specification.
+     - ``acq_directed`` (sign changes at 25, 50 and 75 % of the snapshot),
+       ``acq_detect`` (random data symbols)
    * - SR-3
      - high
      - A slew held as a pending word repeats every integration, or is cut
@@ -166,5 +170,5 @@ was settled in the specification.
        last and the first hypothesis is never detected.
      - Peak distance is taken modulo 2L half chips and the hypothesis count
        is at most 2L.
-     - Not yet tested. The acquisition engine is not built, and the rule is
-       in its specification.
+     - ``acq_directed`` (a signal halfway between hypotheses 2L - 1 and 0,
+       BOC and BPSK), ``acq_queue`` (a count above 2L refused)

@@ -74,8 +74,7 @@ The slave implements AMBA APB4. Registers held in the register unit complete
 with no wait state. Forwarded registers (Section 4.3 to 4.5) complete within
 32 cycles, and PREADY is then driven in the cycle in which the owning unit
 answers. PSLVERR is returned, and the access has no effect, for an unmapped
-address (including band 1 in build S and the not-yet-built units listed in
-Section 10), a write to a read-only register, a locked staging register, a
+address (including band 1 in build S), a write to a read-only register, a locked staging register, a
 command register (COMMIT, SLEW, EPOCH_CTRL, PPS_CTRL) written with ``pstrb``
 other than 0xF, and the cases named in the register tables. Reads of unmapped
 addresses return zero, and a read of a write-only register (COMMIT, ACQ_CMD,
@@ -761,11 +760,3 @@ The outcome where requests meet on one address or resource is listed below.
      - ABORT, then PUSH, then POP.
    * - Histogram register write against a window end
      - The ending window is copied first, then the write starts a new window.
-
-10. Units Not Yet Built
-=======================
-
-The acquisition engine, the decimator and the front-end histograms are
-specified by the architecture but not yet built. Their address blocks answer
-PSLVERR and their interrupt causes are never set. They are listed as known
-issues in the README.
