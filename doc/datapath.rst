@@ -130,7 +130,9 @@ exactly four cycles later, so reads are delivered in the order granted.
 
 A window read is answered in the cycle its word is delivered. With the three
 locked cycles of a scrub read and one read of each of the 24 generators ahead
-of it, it is answered within 32 cycles of its request.
+of it, it is answered within 32 cycles of its request. A channel armed while
+the read waits can put the two words it fetches after the arm ahead of it as
+well, which adds at most two cycles.
 
 A generator asks for one word at a time. It fetches word ``B`` into both its
 current word and its copy of the first word after the arm, then word
