@@ -97,16 +97,17 @@ def build(num_bands):
 
     # A reset under forwarded reads and scrub write-backs of errors that the
     # testbench keeps putting into every word. The first access reads READY low.
+    # Resets last 12 cycles, so an access that a reset ends always sees it.
     for band in range(num_bands):
         scenario.inject(time + 2, band, 0, model.CODE_WORDS - 1)
     scenario.read_until_reset(time + 20, sc.code_word_address(0, LOADED_WORDS[-1]))
-    scenario.reset(time + 500, cycles=6, first_read=status_address(0), expected=0, mask=1)
+    scenario.reset(time + 500, cycles=12, first_read=status_address(0), expected=0, mask=1)
 
     # A reset in the middle of the clear
     time = 20
     for band in range(num_bands):
         time = refused_during_clear(scenario, time, band)
-    scenario.reset(SECOND_RESET, cycles=5, first_read=status_address(num_bands - 1),
+    scenario.reset(SECOND_RESET, cycles=12, first_read=status_address(num_bands - 1),
                    expected=0, mask=1)
 
     # No band ready when the first clear would have ended. With no channel running

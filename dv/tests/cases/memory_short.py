@@ -118,7 +118,7 @@ def build(num_bands):
     scenario.read(reset_at - 1200, sc.code_control(BAND, model.CODE_UNDERRUN), 0, 0xFFFFFF)
     scenario.read(reset_at - 1199, sc.code_control(BAND, model.CODE_ECC_SINGLE), 0, 0xFFFF)
     scenario.read_until_reset(reset_at - 1000, sc.code_word_address(BAND, bases[3][1] + 1))
-    scenario.reset(reset_at, cycles=7, first_read=sc.code_control(BAND, model.CODE_STATUS),
+    scenario.reset(reset_at, cycles=12, first_read=sc.code_control(BAND, model.CODE_STATUS),
                    expected=0, mask=1)
     for index in range(len(LENGTHS)):
         if len(scenario.segments[0].block.channels[BAND][index].dumps) < INTEGRATIONS - 2:
