@@ -39,7 +39,7 @@ def build_case(num_bands, lengths=LENGTHS, epochs=EPOCHS, words=WORDS_PER_CODE,
     start = load_end + model.CHANNELS * 460 + 2000
     end = start + integrations * period + 3000
 
-    # Signals on band 0, each channel on its own pair of codes
+    # Signals on the last band, each channel on its own pair of codes
     tracks = []
     for index in range(model.CHANNELS):
         length = channel_length(index, lengths)
