@@ -50,7 +50,9 @@ make mutant-proofs     Every row closed by an equivalence proof
 The mutants and the check that decides each are listed in the following
 table. A test name is that of ``dv/tests.list``. Rows M16, M06, M07 and M21
 left the table when timing work removed their lines, and M31, M32, M33 and
-M36 were drawn in their place.
+M36 were drawn in their place. Rows M34 to M44 were drawn for the
+decimator, the histograms, the acquisition engine and the code SRAM when
+their tests first passed.
 
 .. list-table::
    :header-rows: 1
@@ -242,6 +244,66 @@ M36 were drawn in their place.
      - ``1: return negative ? -26'sd1238021 : 26'sd1238021;``
      - ``1: return negative ? +26'sd1238021 : 26'sd1238021;``
      - test ``trk_d``
+   * - M34
+     - fe
+     - control
+     - ``if (counting) begin``
+     - ``if (!(counting)) begin``
+     - test ``fe``
+   * - M35
+     - fe
+     - data
+     - ``counts_next[b][k] = counts[b][k] +``
+     - ``counts_next[b][k] = counts[b][k] -``
+     - test ``fe``
+   * - M37
+     - acq
+     - control
+     - ``if (take && count[2:0] != 3'd7) begin``
+     - ``if (take && count[2:0] == 3'd7) begin``
+     - test ``acq_traffic``
+   * - M38
+     - acq
+     - control
+     - ``stays[entry] = entry_valid[entry] && entry_power[entry] >= power && !power_tag.bin_first;``
+     - ``stays[entry] = entry_valid[entry] || entry_power[entry] >= power && !power_tag.bin_first;``
+     - test ``acq_traffic``
+   * - M39
+     - acq
+     - data
+     - ``power_low[side] <= {1'b0, pair_sum[2*side][SPLIT-1:0]} +``
+     - ``power_low[side] <= {1'b0, pair_sum[2*side][SPLIT-1:0]} -``
+     - test ``acq_directed``
+   * - M40
+     - acq
+     - data
+     - ``chip_bit <= chip_bit + 1'b1;``
+     - ``chip_bit <= chip_bit - 1'b1;``
+     - test ``acq_directed``
+   * - M41
+     - code
+     - control
+     - ``if (!rst_n) begin``
+     - ``if (!(!rst_n)) begin``
+     - test ``code``
+   * - M42
+     - code
+     - data
+     - ``assign masked_pick = masked_req & ~masked_lower;``
+     - ``assign masked_pick = masked_req & masked_lower;``
+     - test ``code_wrap``
+   * - M43
+     - code
+     - control
+     - ``assign flips[index] = syndrome == CHECK_COLUMNS[index];``
+     - ``assign flips[index] = syndrome != CHECK_COLUMNS[index];``
+     - test ``code_sram``
+   * - M44
+     - code
+     - data
+     - ``assign prompt_last = (prompt_index == length - 1'b1);``
+     - ``assign prompt_last = (prompt_index == length + 1'b1);``
+     - test ``code``
 
 4. Survivors
 ============
@@ -287,3 +349,9 @@ compared as the register unit takes it, that is, only with an acknowledge.
      - The fault drops the top bit of the accumulator, which only matters once
        an accumulator passes half of its range. Of the correlator tests only
        corr_saturation drives the accumulators that far.
+   * - M42
+     - test ``code_wrap``
+     - The fault changes the order of the round robin, which only shows when many generators ask at once. code_wrap starts all 24 generators of a band on one sample with memory codes and fails with the fault.
+   * - M44
+     - test ``code``
+     - The fault moves the prompt's last chip, which only shows at a code epoch of a running generator. code_sram drives the code SRAM with no channel running, and code runs the generators through their wraps.
