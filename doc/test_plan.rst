@@ -109,3 +109,55 @@ now so that the units are written against them.
        a fresh capture each time, T0 reported (DR-8).
    * - Histograms
      - Counts exact against the model over a window, and reset in mid-window.
+
+4. Coverage
+===========
+
+Line and branch coverage is measured in Verilator, because the simulator of
+the test suite counts neither. ``make coverage`` builds the testbench top of
+every row named in ``dv/coverage.mk`` from the file lists of
+``dv/tests.list``, with assertions and cover properties enabled. It runs each
+row after its generator, with the same plusargs and seed, and merges the data
+with ``verilator_coverage``. A row passes as it does in ``make test``. A
+failed build or run, a missing tool or a coverage record that cannot be read
+fails the target.
+
+The figures count the line points (a block of statements) and the branch
+points (each arm of an ``if``, a ``case`` or a conditional operator) that
+Verilator places in the files under ``rtl/``. A point is covered when any
+instance of its module reaches it in either build. The target is 90 % of the
+line points and 90 % of the branch points, in total, and every cover property
+of the checkers must be reached. The test plan has no other cover points.
+Annotated sources are written to ``build/coverage/annotate``.
+
+The code left out of the figures is listed in ``dv/coverage/exclusions.txt``,
+one reason for each entry, and summarized in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Code
+     - Reason
+   * - Checkers and binds (``rtl/checkers.f``)
+     - Assertions and cover properties, not design
+   * - Tiling functions of ``dwk_ram_1p``, ``row_shift`` of ``dwk_regs_scale``
+     - Constant functions, evaluated during elaboration only
+
+Generate branches that neither build elaborates, such as the SRAM macro
+tiling of the RAM wrappers in simulation, carry no points and need no
+exclusion. Note that Verilator never counts the line point of a case item
+that returns from a function (the angle table of ``dwk_trk_cordic``), so
+those points stay uncovered in the figures.
+
+The register map testbench is not run, because Verilator refuses timing
+controls inside DPI-exported tasks. The acquisition hand-over testbench is not
+run to keep the target near a quarter of an hour, because its passing row
+takes 23 million cycles. The histogram rows and the ``random-init`` variants
+are not run either, the first because they are known issues and the second
+because the random start state is an option of the simulator.
+
+A testbench task that can write one input twice in a time step writes a copy
+instead, and a process of its own passes the copy on. Verilator keeps the
+first of two non-blocking writes from a task in one time step, where the
+language makes the last one take effect.
