@@ -45,16 +45,40 @@ The features and the tests that cover them are listed below.
    * - Memory codes, word prefetch and the first-word copy at the wrap,
        24 generators started on one sample with L mod 64 = 1, 2 and 3 at
        10.23 Mcps (DR-1)
-     - ``code_memory``, ``code_wrap``
+     - ``code_memory``, ``code_wrap``, ``code_wrap_scrub``,
+       ``top_memory_wrap``, ``top_memory_wrap_d``, ``top_memory_wrap_one``,
+       ``top_memory_wrap_scrub``, ``top_memory_wrap_short``
+   * - A channel tracking 10,230-chip memory codes, short codes, retask,
+       words rewritten under a running generator
+     - ``top_memory_track``, ``top_memory_short``, ``top_memory_rewrite``
    * - Code SRAM: clear, window, registers, single and double flips on every
        bit, scrub write-back, window write against a scrub write-back, scrub
        read against a generator read of the same word, acquisition port,
        count saturation, underrun flags, reset in traffic
      - ``code_sram``, ``code_sram_seed2``, ``code_sram_random_init``,
        ``code_sram_underrun``, ``code_memory_scrub``,
-       ``code_memory_random_init``, ``make formal`` (``sram``)
+       ``code_memory_random_init``, ``make formal`` (``sram``),
+       ``top_code_upset``, ``top_code_upset_d``, ``top_code_collide``,
+       ``top_code_scrub_read``, ``top_code_clear_s``, ``top_code_clear_d``
    * - Front end: tick, strobe fault and skew, 64-bit count
      - ``fe``, ``top_errors_reset``, ``make formal`` (``fe_count``)
+   * - Decimator and magnitude histograms: windows, restarts, stops, writes
+       against a window end, reset in mid-window
+     - ``fe``, ``top_hist_s``, ``top_hist_d``, ``top_hist_random_init_d``
+   * - Acquisition: throughput (DR-11), detection and noise-only trials
+       (DR-9), sign changes in the snapshot (SR-2), peak at the code wrap
+       (SR-6), reuse (DR-8), queues, ABORT, reset, limits, back-to-back jobs
+     - ``acq_throughput``, ``acq_detect``, ``acq_noise``, ``acq_directed``,
+       ``acq_directed_gaps``, ``acq_reuse``, ``acq_queue``, ``acq_queue_s``,
+       ``acq_results``, ``acq_race``, ``acq_queued``, ``acq_traffic``,
+       ``acq_traffic_s``, ``acq_abort``, ``acq_reset``,
+       ``acq_reset_random_init``, ``acq_limits``, ``acq_sequence``,
+       ``acq_smoke``
+   * - Acquisition through APB at the top level, T0 at every pair phase, and
+       a channel started from the result
+     - ``top_acq_handover_s``, ``top_acq_boc_s``, ``top_handover_s``,
+       ``top_acq_t0_sweep_s``, ``top_acq_t0_race_s``,
+       ``top_acq_random_init_s``
    * - NCOs, pending sets, aiding, clamp, one-shot slew
      - ``nco_directed``, ``nco_random``, ``top_override``,
        ``top_override_zero``, ``top_doppler_zero``
@@ -66,11 +90,23 @@ The features and the tests that cover them are listed below.
      - ``trk_d``, ``trk_s``, ``trk_d_long``, ``top_single_channel``,
        ``top_side_peak``, ``top_lock``, ``top_leo_pos``, ``top_leo_neg``,
        ``make formal`` (``queue``, ``service``)
+   * - Loop filter scale at the corners of the bandwidth range, BPSK pull-in
+       with a 10 Hz DLL
+     - ``trk_corners_d``, ``trk_corners_s``, ``top_bpsk_pull_in``
    * - Registers, staging, commit checks, interrupts
      - ``regs_d``, ``regs_s``, ``top_commits``, ``top_errors_reset``
+   * - Every register of every block through the offsets and fields of the C
+       header, builds S and D
+     - ``top_regmap_s``, ``top_regmap_d``, ``top_regmap_hist_s``,
+       ``top_regmap_hist_d``, ``top_regmap_acq_s``, ``top_regmap_acq_d``,
+       ``top_regmap_code_s``, ``top_regmap_code_d``
    * - Epochs, observables, collection FIFO
      - ``tm``, ``top_epochs_s``, ``top_epochs_d``, ``top_epoch_fifo_s``,
        ``top_epoch_fifo_d``, ``top_epochs_on_tick``
+   * - Observables against the band-limited signal model, 12 and 24
+       channels, a channel crossing zero Doppler, an epoch on a code epoch
+     - ``top_observables_s``, ``top_observables_d`` (known issues, carrier
+       phase)
    * - PPS and event tags
      - ``tm``, ``top_pps``, ``top_pps_on_tick``, ``top_events``
    * - Retasking
@@ -79,38 +115,7 @@ The features and the tests that cover them are listed below.
      - ``top_errors_reset``, ``top_errors_reset_random_init``, and every unit
        testbench
 
-3. Planned Tests
-================
-
-The tests below belong to units that are not yet built. Their cases are fixed
-now so that the units are written against them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Case
-   * - Acquisition throughput
-     - Cycles per Doppler bin for all 8,184 half-chip hypotheses of a
-       4,092-chip code, at most 540,000 (DR-11).
-   * - Acquisition detection
-     - At least 95 % over 40 fixed-seed trials at 40 dB-Hz with the
-       4,092-chip L1-B code as BOC(1,1), uniform code phase and Doppler
-       (DR-9), with the misses listed.
-   * - Sign change in the snapshot
-     - A secondary-code sign change at 25 %, 50 % and 75 % of the snapshot:
-       the peak is found in the right bin (SR-2).
-   * - Peak at the code wrap
-     - A strong BPSK signal halfway between hypotheses 2L - 1 and 0: the job
-       detects it, and a hypothesis count above 2L is refused (SR-6).
-   * - Snapshot reuse
-     - Reuse after reset, after ABORT during capture and with a band change:
-       a fresh capture each time, T0 reported (DR-8).
-   * - Histograms
-     - Counts exact against the model over a window, and reset in mid-window.
-
-4. Coverage
+3. Coverage
 ===========
 
 Line and branch coverage is measured in Verilator, because the simulator of
@@ -154,8 +159,8 @@ The register map testbench is not run, because Verilator refuses timing
 controls inside DPI-exported tasks. The acquisition hand-over testbench is not
 run to keep the target near a quarter of an hour, because its passing row
 takes 23 million cycles. The histogram rows and the ``random-init`` variants
-are not run either, the first because they are known issues and the second
-because the random start state is an option of the simulator.
+are not run either, the first to keep the run time and the second because the
+random start state is an option of the simulator.
 
 A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the
