@@ -50,9 +50,10 @@ make mutant-proofs     Every row closed by an equivalence proof
 The mutants and the check that decides each are listed in the following
 table. A test name is that of ``dv/tests.list``. Rows M16, M06, M07 and M21
 left the table when timing work removed their lines, and M31, M32, M33 and
-M36 were drawn in their place. Rows M34 to M44 were drawn for the
+M36 were drawn in their place. Rows M34 to M45 were drawn for the
 decimator, the histograms, the acquisition engine and the code SRAM when
-their tests first passed.
+their tests first passed, and M45 replaced M35 when pipelining removed its
+line.
 
 .. list-table::
    :header-rows: 1
@@ -250,12 +251,6 @@ their tests first passed.
      - ``if (counting) begin``
      - ``if (!(counting)) begin``
      - test ``fe``
-   * - M35
-     - fe
-     - data
-     - ``counts_next[b][k] = counts[b][k] +``
-     - ``counts_next[b][k] = counts[b][k] -``
-     - test ``fe``
    * - M37
      - acq
      - control
@@ -304,6 +299,12 @@ their tests first passed.
      - ``assign prompt_last = (prompt_index == length - 1'b1);``
      - ``assign prompt_last = (prompt_index == length + 1'b1);``
      - test ``code``
+   * - M45
+     - fe
+     - data
+     - ``if (offset == HIST_COUNT + 12'(HIST_BAND_STRIDE * b + 4 * k)) begin``
+     - ``if (offset == HIST_COUNT - 12'(HIST_BAND_STRIDE * b + 4 * k)) begin``
+     - test ``fe``
 
 4. Survivors
 ============
