@@ -112,12 +112,13 @@ The code SRAM of a band takes one access per cycle. The requests are served
 in the order of priority listed below, and a lower one is granted only in a
 cycle in which no higher one asks.
 
-1. The 24 generators of the band, round robin from the generator after the
-   last one served. Generator ``2c`` is the pilot and ``2c + 1`` the data
-   generator of channel ``c``.
-2. APB, a read of CODE_LOW or CODE_HIGH or a write of CODE_HIGH.
-3. The acquisition engine.
-4. The scrubber.
+1. The 24 generators of the band and APB, in one round robin of 25
+   positions from the position after the last one served. Generator ``2c``
+   is the pilot and ``2c + 1`` the data generator of channel ``c``, and each
+   holds the position of its number. APB holds position 24 with a read of
+   CODE_LOW or CODE_HIGH or a write of CODE_HIGH.
+2. The acquisition engine.
+3. The scrubber.
 
 Nothing is granted during the clear after reset or in the three cycles after
 a scrub read. A grant in cycle ``n`` takes the array in cycle ``n + 1``, and
@@ -128,11 +129,19 @@ cycle in which the request held on ``req[b]`` and ``addr`` is taken, and
 ``valid[b]`` is high with the word on ``data[b]`` (chip ``i`` in bit ``i``)
 exactly four cycles later, so reads are delivered in the order granted.
 
-A window read is answered in the cycle its word is delivered. With the three
-locked cycles of a scrub read and one read of each of the 24 generators ahead
-of it, it is answered within 32 cycles of its request. A channel armed while
-the read waits can put the two words it fetches after the arm ahead of it as
-well, which adds at most two cycles.
+A request of the round robin is held until its grant. While it waits, no
+scrub read is granted and every other position is served at most once, so it
+is granted within 27 cycles of the first cycle in which it stands after the
+clear: at most the three locked cycles of a scrub read granted before it,
+then at most 24 grants of the other positions. This holds whatever the other
+requesters do, channels armed or stopped during the wait included, because
+a position that asks again after its grant stands behind the waiting one
+until that is served.
+
+A window read stands from the cycle after its APB setup cycle and is answered
+in the cycle its word is delivered, so it completes within 1 + 27 + 4 = 32
+cycles of the setup cycle. A write of CODE_HIGH completes in the cycle after
+its grant.
 
 A generator asks for one word at a time. It fetches word ``B`` into both its
 current word and its copy of the first word after the arm, then word
@@ -142,6 +151,16 @@ takes the copy of word ``B`` and fetches ``B + 1`` again. A code of at most 64
 chips is fetched once. A word that arrives in the cycle in which the
 generator enters it is used at once. A word in flight when the channel is
 armed again is discarded. The window fill (three chips) waits for word ``B``.
+
+A generator steps at most once per sample, so its steps are at least three
+cycles apart. Its request for the next word stands from the second cycle
+after the step into a word, is granted at most 27 cycles later and delivers
+its word four cycles after the grant, so the word is held at most 33 cycles
+after the step. The word is needed 64 steps after that step, at least 192
+cycles later at the highest code rate (below one chip per sample) and 576
+cycles later at 10.23 Mcps. The worst slack is 159 cycles, and a generator
+of a running channel never underruns. The first word after an arm is held
+within 33 cycles of the arm in the same way.
 
 3. Numerically Controlled Oscillators
 =====================================

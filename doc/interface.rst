@@ -709,7 +709,9 @@ access can enter.
 A memory-code generator fetches its first two words once its channel is
 armed and keeps a copy of the first word for the wrap. It fetches every further
 word when it enters the word before, so each fetch has at least 64 chips of
-slack, and it reads nothing once its channel has left RUN. A generator that
+slack, and it reads nothing once its channel has left RUN. Window accesses and
+generator fetches share one round robin (Section 2.5 of the datapath
+specification), so neither waits more than 27 cycles for its grant. A generator that
 steps into a word it has not received sets its CODE_UNDERRUN flag and
 CODE_UNDERRUN, which the design does not reach.
 
@@ -749,7 +751,9 @@ The outcome where requests meet on one address or resource is listed below.
    * - FIFO pop against a push
      - Both take effect.
    * - Code SRAM requests
-     - Channel generators (round robin), then APB, then acquisition, then the scrubber.
+     - Channel generators and APB in one round robin, then acquisition, then the scrubber. A window access completes within 32 cycles.
+   * - APB word write against a generator read of the same word
+     - The order is free. The generator gets the whole old or the whole new word.
    * - APB word write against a scrub write-back of the same word
      - The APB write is served before the scrub read or after the write-back, never between, so the APB data stays.
    * - Scrub read against a generator read of the same word
