@@ -471,6 +471,96 @@ def reset_in_traffic(test):
     test.add(phase)
 
 
+# Carrier loop held open on a 100 Hz/s ramp and then closed. Software writes
+# the mean Doppler of each integration as the carrier word, and the dumps carry
+# the prompt of that word's phase error at 55 dB-Hz. After the close each
+# written word is in use one integration later, as in the channel. The loop
+# meets the rate unannounced and rings at its natural frequency (about 3 Hz),
+# so the last words are reported but not bounded.
+RAMP_SAMPLES = 30690
+RAMP_RATE = 30.69e6
+RAMP_DOPPLER = 8000.0
+RAMP_HZ_PER_S = 100.0
+RAMP_PHASE = 0.02
+RAMP_CN0 = 10 ** 5.5
+RAMP_AMPLITUDE = 2 ** 24
+RAMP_CLOSED = 500
+RAMP_STEP_HZ = 2.0
+RAMP_SLIP = 0.25
+
+
+def ramp(test, seconds):
+    rng = test.rng
+    band, channel = test.num_bands - 1, 7
+    period = RAMP_SAMPLES / RAMP_RATE
+    hertz = RAMP_RATE / 2 ** 32
+    coefficients = theory.carrier_coefficients(15.0, 0.0, period)
+    config = random_config(rng, carrier_open=1, code_open=1, costas=0, jump_count=0,
+                           **coefficients)
+    closed = model.LoopConfig(**{**config.__dict__, "carrier_open": 0})
+    noise = RAMP_AMPLITUDE / math.sqrt(2.0 * RAMP_CN0 * period)
+
+    def mean_doppler(k):
+        return RAMP_DOPPLER + RAMP_HZ_PER_S * (k + 0.5) * period
+
+    def word(k):
+        return round(mean_doppler(k) / hertz)
+
+    open_count = round(seconds / period)
+    in_use = {k: word(k) for k in range(open_count + 2)}
+    nco_phase = 0.0
+    errors = []
+    written = []
+
+    phase = Phase()
+    test.commit(phase, 0, band, channel, model.MODE_START, config, init_carrier=in_use[0])
+    test.add(phase)
+    for k in range(open_count + RAMP_CLOSED):
+        start = k * period
+        true_mean = (RAMP_PHASE + RAMP_DOPPLER * (start + period / 2)
+                     + RAMP_HZ_PER_S * (start * start + start * period + period * period / 3) / 2)
+        error = true_mean - (nco_phase + in_use[k] * hertz * period / 2)
+        nco_phase += in_use[k] * hertz * period
+        errors.append(error)
+        angle = 2 * math.pi * error
+        taps = []
+        for _ in range(6):
+            taps.append(int(RAMP_AMPLITUDE * math.cos(angle) + rng.gauss(0, noise)))
+            taps.append(int(RAMP_AMPLITUDE * math.sin(angle) + rng.gauss(0, noise)))
+        phase = Phase()
+        if k == open_count:
+            test.commit(phase, 0, band, channel, model.MODE_UPDATE, closed)
+        words = test.bands[band].dump(rng, channel, slew=False)
+        words[1:13] = [value & 0xFFFFFFFF for value in taps]
+        words[15] = in_use[k] & 0xFFFFFFFF
+        phase.events.append((0, DUMP, band, channel, words))
+        before = len(test.records)
+        test.add(phase)
+        carrier = [record[4] for record in test.records[before:]
+                   if record[0] == WRITE and record[3]]
+        if k < open_count and carrier:
+            raise AssertionError(f"integration {k}: a carrier word written while open")
+        if k >= open_count:
+            if len(carrier) != 1:
+                raise AssertionError(f"integration {k}: {len(carrier)} carrier words")
+            value = carrier[0] - (1 << 32) if carrier[0] >> 31 else carrier[0]
+            written.append(value)
+            in_use[k + 2] = value
+
+    # Close without a step, then no slip over the closed integrations
+    words = [in_use[open_count - 1], in_use[open_count]] + written[:4]
+    steps = [abs(after - before) * hertz for before, after in zip(words, words[1:])]
+    worst = max(abs(error - RAMP_PHASE) for error in errors[open_count:])
+    last = range(len(written) - 100, len(written))
+    follow = abs(sum(written[i] * hertz - mean_doppler(open_count + i + 2) for i in last) / 100)
+    print(f"ramp closed after {open_count} integrations: steps {max(steps):.3f} Hz, "
+          f"worst phase error {worst:.4f} cycle, last words {follow:.3f} Hz off the ramp")
+    if max(steps) > RAMP_STEP_HZ:
+        raise AssertionError(f"carrier word steps at the close: {steps}")
+    if worst >= RAMP_SLIP:
+        raise AssertionError(f"phase error reaches {worst:.3f} cycle after the close")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -478,12 +568,20 @@ def main():
     parser.add_argument("--bands", type=int, choices=(1, 2), default=2)
     parser.add_argument("--corners", action="store_true",
                         help="loops designed at the corners of the covered range")
+    parser.add_argument("--ramp", type=float, default=0.0,
+                        help="seconds of an open carrier ramp before the loop is closed")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     test = Test(args.seed, args.bands)
     rng = test.rng
-    if args.corners:
+    if args.ramp:
+        configs = [[random_config(rng) for _ in range(CHANNELS)] for _ in range(args.bands)]
+        start_all(test, configs)
+        random_updates(test, 4)
+        directed(test)
+        ramp(test, args.ramp)
+    elif args.corners:
         configs, spare = corner_configs(test)
         start_all(test, configs)
         corner_phases(test, args.phases, spare)
