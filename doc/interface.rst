@@ -105,6 +105,32 @@ of every channel is cleared. The first APB access after ``rst_n`` rises is
 served normally. There is one clock domain, so no part of the block is reset
 alone. RAM contents are never relied on after reset.
 
+The outcome of a reset that meets activity at the ports is listed below.
+
+==========================================  ======================================
+Activity when ``rst_n`` falls               Outcome
+==========================================  ======================================
+APB transfer waiting for PREADY             Never completed. The master starts it
+                                            again after reset, and nothing it
+                                            wrote remains
+Sample strobes                              Ignored while ``rst_n`` is low, with
+                                            no STROBE_FAULT or STROBE_SKEW. A
+                                            strobe sampled at the first edge with
+                                            ``rst_n`` high is the tick of sample 0
+Channels in RUN or ARMED                    IDLE, with no dump and no commit
+                                            result. A pending commit is dropped
+Acquisition job running or queued           Dropped with no result and no
+                                            ACQ_DONE. Both queues are empty and
+                                            SNAP_VALID is clear, so a REUSE job
+                                            captures a new snapshot
+Code SRAM clear                             Started again from word 0. READY rises
+                                            4,096 cycles after the last rise of
+                                            ``rst_n``
+APB setup at the first edge with            Served normally. A forwarded register
+``rst_n`` high                              reads its reset value, and a code SRAM
+                                            window access gets PSLVERR until READY
+==========================================  ======================================
+
 3. Register Map
 ===============
 

@@ -90,6 +90,9 @@ The features and the tests that cover them are listed below.
      - ``trk_d``, ``trk_s``, ``trk_d_long``, ``top_single_channel``,
        ``top_side_peak``, ``top_lock``, ``top_leo_pos``, ``top_leo_neg``,
        ``make formal`` (``queue``, ``service``)
+   * - Carrier loop in override for 2 s on a 100 Hz/s ramp, then closed,
+       with no step of the carrier word and no cycle slip (DR-7)
+     - ``trk_ramp_s`` (2 s), ``top_override`` (100 ms)
    * - Loop filter scale at the corners of the bandwidth range, BPSK pull-in
        with a 10 Hz DLL
      - ``trk_corners_d``, ``trk_corners_s``, ``top_bpsk_pull_in``
@@ -114,6 +117,48 @@ The features and the tests that cover them are listed below.
    * - Reset under traffic, access after reset, random initial state
      - ``top_errors_reset``, ``top_errors_reset_random_init``, and every unit
        testbench
+
+2.1 Reset Cases
+---------------
+
+Each reset case of the interface specification (Section 2.4) is run at the
+top level by the tests listed below. In every top-level test the first tick
+after a reset is sampled at the first edge with ``rst_n`` high, and the
+testbench checks that PREADY, PSLVERR, PRDATA and the timing outputs stay low
+in every cycle of a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Tests and outcome checked
+   * - APB transfer ended by a reset
+     - ``top_errors_reset`` (a band dump read, a commit pending),
+       ``top_code_clear_s`` and ``top_code_clear_d`` (a window read under
+       scrub write-backs), ``top_reset_acq_s`` (a window read while the
+       acquisition fill reads the code SRAM, and a forwarded ACQ_STATUS read).
+       The commit is gone and no register keeps a value written before
+   * - Sample inputs in mid-traffic
+     - ``top_errors_reset`` and ``top_errors_reset_s`` (channels tracking on
+       both bands, strobes during the reset). The dumps after the restart
+       are bit-exact with the sample count started at 0, and no strobe cause
+       is set
+   * - Acquisition job
+     - ``top_reset_acq_s`` (a reset during the replica fill and capture, and
+       one during the search with the snapshot held). No result and no
+       ACQ_DONE follow, both queues are empty, SNAP_VALID is clear, and a
+       REUSE job after the reset captures a new snapshot
+   * - Code SRAM clear
+     - ``top_code_clear_s``, ``top_code_clear_d`` and
+       ``top_code_clear_random_init`` (a reset 300 samples into the clear).
+       READY rises 4,096 cycles after the second reset, not the first, and
+       window accesses get PSLVERR until then
+   * - Access in the first cycle after the reset
+     - Every reset above ends with an APB read whose setup is sampled at the
+       first edge with ``rst_n`` high: a channel status register
+       (``top_errors_reset``), CODE_STATUS (``top_code_clear_s``) and
+       ACQ_STATUS (``top_reset_acq_s``), each at its reset value
 
 3. Coverage
 ===========
