@@ -129,14 +129,16 @@ cycle in which the request held on ``req[b]`` and ``addr`` is taken, and
 ``valid[b]`` is high with the word on ``data[b]`` (chip ``i`` in bit ``i``)
 exactly four cycles later, so reads are delivered in the order granted.
 
-A request of the round robin is held until its grant. While it waits, no
-scrub read is granted and every other position is served at most once, so it
-is granted within 27 cycles of the first cycle in which it stands after the
-clear: at most the three locked cycles of a scrub read granted before it,
-then at most 24 grants of the other positions. This holds whatever the other
-requesters do, channels armed or stopped during the wait included, because
-a position that asks again after its grant stands behind the waiting one
-until that is served.
+A request of the round robin is held until its grant. The one exception is a
+generator whose channel is armed again or becomes IDLE. Its request is
+withdrawn from the next cycle on, and a fetch after an arm is a new request.
+While a request waits, no scrub read is granted and every other position is
+served at most once, so it is granted within 27 cycles of the first cycle in
+which it stands after the clear: at most the three locked cycles of a scrub
+read granted before it, then at most 24 grants of the other positions. This
+holds whatever the other requesters do, channels armed or stopped during the
+wait included, because a position that asks again after its grant stands
+behind the waiting one until that is served.
 
 A window read stands from the cycle after its APB setup cycle and is answered
 in the cycle its word is delivered, so it completes within 1 + 27 + 4 = 32
@@ -160,7 +162,13 @@ after the step. The word is needed 64 steps after that step, at least 192
 cycles later at the highest code rate (below one chip per sample) and 576
 cycles later at 10.23 Mcps. The worst slack is 159 cycles, and a generator
 of a running channel never underruns. The first word after an arm is held
-within 33 cycles of the arm in the same way.
+within 33 cycles of the arm in the same way, well before the start sample,
+which is at least 16 samples after the commit.
+
+Nothing is fetched during the clear after reset. A memory-code channel must
+therefore be started only once CODE_STATUS.READY is set. A channel that
+starts earlier steps without its first word, sets its CODE_UNDERRUN flags and
+delivers undefined chips until it is armed again.
 
 3. Numerically Controlled Oscillators
 =====================================

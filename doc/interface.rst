@@ -779,7 +779,7 @@ The outcome where requests meet on one address or resource is listed below.
    * - Code SRAM requests
      - Channel generators and APB in one round robin, then acquisition, then the scrubber. A window access completes within 32 cycles.
    * - APB word write against a generator read of the same word
-     - The order is free. The generator gets the whole old or the whole new word.
+     - The order is free. The generator gets the whole old or the whole new word. A running generator sees a write at its next read of the word, and word B, like every word of a code of at most 64 chips, is read only after an arm, so a change to it takes effect at the next start.
    * - APB word write against a scrub write-back of the same word
      - The APB write is served before the scrub read or after the write-back, never between, so the APB data stays.
    * - Scrub read against a generator read of the same word
