@@ -103,5 +103,7 @@ bind dwk_code_sram dwk_code_sram_props #(
     .ram_en     (ram_en),
     .ram_we     (ram_we),
     .ram_addr   (ram_addr),
-    .check_addr (check_addr)
+    .check_addr (check_addr),
+    .locked     (locked),
+    .rotate_mask(rotate_mask)
 );

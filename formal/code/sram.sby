@@ -5,8 +5,10 @@
 # prove   k-induction of depth 6 with four generators and every request,
 #         address and read word free: one grant at a time to a requester in
 #         priority order, no grant in the three cycles after a scrub read, the
-#         write-back in the fourth, and no array write but the clear, a window
-#         write or a write-back
+#         write-back in the fourth, no array write but the clear, a window
+#         write or a write-back, and a window read held until its grant is
+#         granted within GENERATORS + 3 cycles. The clear outlasts the base
+#         case, so every state after it is reached through the induction.
 
 [options]
 mode prove

@@ -28,6 +28,12 @@ module dwk_code_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) fetch_grant |-> fetch_req)
   else $error("memory code fetch granted without a request");
 
+  // A request left by a stop or by the previous arm is withdrawn before any
+  // later grant can serve it
+  a_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n) load || !active |=> !fetch_req)
+  else $error("memory code fetch still asked after an arm or a stop");
+
   a_valid_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> in_flight)
   else $error("memory code word delivered with no fetch in flight");

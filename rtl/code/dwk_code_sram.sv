@@ -136,22 +136,27 @@ module dwk_code_sram
   // ===========================================================================
   // Arbiter
   // ===========================================================================
+  // The generators and the window share one round robin, with the window in
+  // the last position, so a waiting request sees every other position served
+  // at most once before its own grant.
+  localparam int REQUESTERS = GENERATORS + 1;
+  localparam int HOST = GENERATORS;
   localparam int GROUP = 6;
-  localparam int GROUPS = (GENERATORS + GROUP - 1) / GROUP;
+  localparam int GROUPS = (REQUESTERS + GROUP - 1) / GROUP;
 
   // Whether any request lies below each position, as an OR over whole groups
   // below and one inside the group, so the depth stays that of two short ORs
-  function automatic logic [GENERATORS-1:0] any_below(input logic [GENERATORS-1:0] requests);
+  function automatic logic [REQUESTERS-1:0] any_below(input logic [REQUESTERS-1:0] requests);
     logic [GROUPS*GROUP-1:0] padded;
     logic [      GROUPS-1:0] group_any;
     logic                    groups_below;
     logic                    in_group;
     padded                 = '0;
-    padded[GENERATORS-1:0] = requests;
+    padded[REQUESTERS-1:0] = requests;
     for (int group = 0; group < GROUPS; group++) begin
       group_any[group] = |padded[group*GROUP+:GROUP];
     end
-    for (int position = 0; position < GENERATORS; position++) begin
+    for (int position = 0; position < REQUESTERS; position++) begin
       groups_below = 1'b0;
       in_group     = 1'b0;
       for (int group = 0; group < position / GROUP; group++) begin
@@ -173,19 +178,23 @@ module dwk_code_sram
   logic                   writeback;
   logic                   open;
   logic                   gen_any;
-  logic [ GENERATORS-1:0] rotate_mask;
-  logic [ GENERATORS-1:0] masked_req;
-  logic [ GENERATORS-1:0] masked_lower;
-  logic [ GENERATORS-1:0] plain_lower;
+  logic                   round_any;
+  logic [ REQUESTERS-1:0] round_req;
+  logic [ REQUESTERS-1:0] rotate_mask;
+  logic [ REQUESTERS-1:0] masked_req;
+  logic [ REQUESTERS-1:0] masked_lower;
+  logic [ REQUESTERS-1:0] plain_lower;
   logic                   use_masked;
-  logic [ GENERATORS-1:0] lower;
+  logic [ REQUESTERS-1:0] lower;
+  logic [ REQUESTERS-1:0] masked_pick;
+  logic [ REQUESTERS-1:0] plain_pick;
+  logic                   host_pick;
+  logic                   gen_pick_any;
   logic [ GENERATORS-1:0] gen_pick;
   logic [GENERATOR_W-1:0] masked_index;
   logic [GENERATOR_W-1:0] plain_index;
   logic [CODE_ADDR_W-1:0] masked_addr;
   logic [CODE_ADDR_W-1:0] plain_addr;
-  logic [ GENERATORS-1:0] masked_pick;
-  logic [ GENERATORS-1:0] plain_pick;
   logic [CODE_ADDR_W-1:0] other_addr;
   logic [GENERATOR_W-1:0] gen_index;
   logic [CODE_ADDR_W-1:0] gen_granted_addr;
@@ -197,31 +206,38 @@ module dwk_code_sram
   assign writeback = check_valid && check_source == SOURCE_SCRUB && single;
   assign open = ready && !locked;
 
-  // Round robin from the generator after the last one served
+  // Round robin from the position after the last one served
   // The requests above the last one served and all requests are searched side
   // by side. The lowest pick has no request below it, so the bits of lower
-  // set are exactly the generators above it, the next mask.
+  // set are exactly the positions above it, the next mask.
   assign gen_any = |gen_req;
-  assign masked_req = gen_req & rotate_mask;
+  assign round_req = {host_req, gen_req};
+  assign round_any = gen_any || host_req;
+  assign masked_req = round_req & rotate_mask;
   assign masked_lower = any_below(masked_req);
-  assign plain_lower = any_below(gen_req);
+  assign plain_lower = any_below(round_req);
 
   assign use_masked = masked_req != '0;
   assign lower = use_masked ? masked_lower : plain_lower;
   assign masked_pick = masked_req & ~masked_lower;
-  assign plain_pick = gen_req & ~plain_lower;
-  assign gen_pick = use_masked ? masked_pick : plain_pick;
+  assign plain_pick = round_req & ~plain_lower;
+
+  // The window holds the last position, so it is picked when no generator
+  // is asking in the part of the round that comes before it
+  assign host_pick = use_masked ? masked_pick[HOST] : plain_pick[HOST];
+  assign gen_pick = use_masked ? masked_pick[GENERATORS-1:0] : plain_pick[GENERATORS-1:0];
+  assign gen_pick_any = gen_any && !host_pick;
 
   assign gen_grant = open ? gen_pick : '0;
-  assign host_grant = open && !gen_any && host_req;
-  assign fill_grant = open && !gen_any && !host_req && fill_req;
-  assign scrub_grant = open && !gen_any && !host_req && !fill_req && scrub_req;
-  assign any_grant = open && (gen_any || host_req || fill_req || scrub_req);
+  assign host_grant = open && host_pick;
+  assign fill_grant = open && !round_any && fill_req;
+  assign scrub_grant = open && !round_any && !fill_req && scrub_req;
+  assign any_grant = open && (round_any || fill_req || scrub_req);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rotate_mask <= '0;
-    end else if (open && gen_any) begin
+    end else if (open && round_any) begin
       rotate_mask <= lower;
     end
   end
@@ -277,7 +293,7 @@ module dwk_code_sram
       access_we        <= clearing || writeback || host_grant && host_write;
       access_read      <= any_grant && !(host_grant && host_write);
       access_generator <= gen_index;
-      access_addr      <= (gen_any && !clearing && !writeback) ? gen_granted_addr : other_addr;
+      access_addr      <= (gen_pick_any && !clearing && !writeback) ? gen_granted_addr : other_addr;
       if (clearing) begin
         access_wdata <= '0;
       end else if (writeback) begin
@@ -285,7 +301,7 @@ module dwk_code_sram
       end else if (host_req) begin
         access_wdata <= encode(host_wdata);
       end
-      if (gen_any) begin
+      if (gen_pick_any) begin
         access_source <= SOURCE_GENERATOR;
       end else if (host_req) begin
         access_source <= SOURCE_HOST;

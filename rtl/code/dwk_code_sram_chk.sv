@@ -35,6 +35,7 @@ module dwk_code_sram_chk
   localparam int CLEAR_CYCLES = CODE_WORDS;
   localparam int SINCE_W = $clog2(CLEAR_CYCLES + 1);
   localparam int GRANTS = GENERATORS + 3;
+  localparam int WAIT_LIMIT = GENERATORS + 3;
 
   logic [ GRANTS-1:0] grants;
   logic               any_grant;
@@ -67,8 +68,23 @@ module dwk_code_sram_chk
   else $error("code SRAM granted a generator that did not ask");
 
   a_host_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) host_grant |-> host_req && gen_req == '0)
-  else $error("code SRAM host grant out of order");
+  assert property (@(posedge clk) disable iff (!rst_n) host_grant |-> host_req)
+  else $error("code SRAM host granted without a request");
+
+  // A request of the round robin waits at most for the locked cycles of one
+  // scrub read and one grant of every other position
+  a_host_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready && host_req |-> ##[0:WAIT_LIMIT] host_grant || !host_req)
+  else $error("code SRAM window read waited more than %0d cycles", WAIT_LIMIT);
+
+  for (genvar generator = 0; generator < GENERATORS; generator++) begin : g_wait
+    a_gen_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ready && gen_req[generator] |-> ##[0:WAIT_LIMIT]
+        gen_grant[generator] || !gen_req[generator])
+    else $error("generator %0d waited more than %0d cycles", generator, WAIT_LIMIT);
+  end
 
   a_fill_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
