@@ -82,7 +82,8 @@ says plainly that it is not yet tested. Test names are those of
        state, and the NCO steps.
      - While a loop is open, each update loads its frequency state from the
        word in use and clears its rate state.
-     - ``top_override`` (100 ms of ramp, not 2 s)
+     - ``trk_ramp_s`` (2 s of ramp, then 500 ms closed), ``top_override``
+       (100 ms of ramp)
    * - DR-8
      - medium
      - A reuse job after reset correlates uninitialized snapshot RAM.
@@ -172,3 +173,62 @@ was settled in the specification.
        is at most 2L.
      - ``acq_directed`` (a signal halfway between hypotheses 2L - 1 and 0,
        BOC and BPSK), ``acq_queue`` (a count above 2L refused)
+
+3. Findings on the Code SRAM Arbitration
+========================================
+
+A window read could wait behind the 24 generators and the two fetches of a
+channel armed during its wait, 34 cycles in all against the 32-cycle APB
+bound. The change that put APB into the generators' round robin was reviewed
+before its RTL, and the findings below were settled in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - CA-1
+     - high
+     - A window read arrives with all 24 generators asking and a channel
+       armed while it waits. Both generators of that channel fetch B and
+       then B + 1 ahead of it, so the read completes 34 cycles after its
+       setup cycle.
+     - APB takes position 24 of the generators' round robin. Every other
+       position is served at most once during a wait, so a grant comes
+       within 27 cycles and a window read completes within 32. The
+       generators' worst slack is 159 cycles.
+     - ``top_code_wait`` (bursts of every generator, a channel armed at the
+       wrap, window reads over every cycle offset and the scrubber at full
+       pace, dumps bit-exact), ``make formal`` (``sram``, the window read
+       bound at four generators), the wait assertions of the code SRAM
+       checker in every simulation
+   * - CA-2
+     - medium
+     - A generator request still waiting when its channel stops or is armed
+       again is served afterwards, so a stopped channel reads and counts
+       ECC errors, and the first word after a retask waits behind it.
+     - A generator withdraws its request from the cycle after an arm or a
+       stop, and a fetch after the arm is a new request.
+     - ``top_code_wait`` (a channel armed again at the wrap under full
+       load), ``top_memory_rewrite``, the withdrawal assertion of the
+       memory code checker. A flipped bit in the withdrawn word is not yet
+       tested
+   * - CA-3
+     - low
+     - A memory-code channel started during the clear after reset gets no
+       word until the clear ends and underruns.
+     - No commit check was added. The specification requires a start after
+       READY and gives the outcome of an earlier one.
+     - ``top_memory_early`` (a start during the clear sets both underrun
+       flags, a start after READY runs clean)
+   * - CA-4
+     - low
+     - A window write of word B of a running channel is expected at the next
+       period, but word B is read only after an arm.
+     - The ordering rule states that a change of word B, or of any word of a
+       code of at most 64 chips, takes effect at the next start.
+     - ``top_memory_rewrite`` (words 0, 1 and 50 rewritten)

@@ -60,6 +60,11 @@ The features and the tests that cover them are listed below.
        ``code_memory_random_init``, ``make formal`` (``sram``),
        ``top_code_upset``, ``top_code_upset_d``, ``top_code_collide``,
        ``top_code_scrub_read``, ``top_code_clear_s``, ``top_code_clear_d``
+   * - Code SRAM arbitration: window reads in the generators' round robin
+       behind bursts of every generator, a channel armed at the wrap, the
+       27-cycle wait and the 32-cycle APB bound (CA-1), a memory-code start
+       before READY (CA-3)
+     - ``top_code_wait``, ``top_memory_early``, ``make formal`` (``sram``)
    * - Front end: tick, strobe fault and skew, 64-bit count
      - ``fe``, ``top_errors_reset``, ``make formal`` (``fe_count``)
    * - Decimator and magnitude histograms: windows, restarts, stops, writes

@@ -7,3 +7,16 @@ bind tb_top tb_code_checks #(
 ) u_code_checks (
     .*
 );
+
+bind dwk_code_sram tb_code_wait #(
+    .GENERATORS(GENERATORS)
+) u_code_wait (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ready     (ready),
+    .locked    (locked),
+    .gen_req   (gen_req),
+    .gen_grant (gen_grant),
+    .host_req  (host_req),
+    .host_grant(host_grant)
+);
