@@ -201,9 +201,12 @@ before its RTL, and the findings below were settled in the specification.
        position is served at most once during a wait, so a grant comes
        within 27 cycles and a window read completes within 32. The
        generators' worst slack is 159 cycles.
-     - ``top_code_wait`` (bursts of every generator, a channel armed at the
-       wrap, window reads over every cycle offset and the scrubber at full
-       pace, dumps bit-exact), ``make formal`` (``sram``, the window read
+     - ``code_sram_wait`` (every generator asking, the armed channel's
+       second words and the window read at every offset and scrub phase,
+       27 cycles reached, 29 with the former priority), ``top_code_wait``
+       (bursts of all 24 generators under window reads and the scrubber at
+       full pace, a channel armed again, 27 cycles and an APB access of 32
+       reached, dumps bit-exact), ``make formal`` (``sram``, the window read
        bound at four generators), the wait assertions of the code SRAM
        checker in every simulation
    * - CA-2
@@ -213,9 +216,9 @@ before its RTL, and the findings below were settled in the specification.
        ECC errors, and the first word after a retask waits behind it.
      - A generator withdraws its request from the cycle after an arm or a
        stop, and a fetch after the arm is a new request.
-     - ``top_code_wait`` (a channel armed again at the wrap under full
-       load), ``top_memory_rewrite``, the withdrawal assertion of the
-       memory code checker. A flipped bit in the withdrawn word is not yet
+     - ``top_code_wait`` (a channel armed again under full load),
+       ``top_memory_rewrite``, the withdrawal assertion of the memory code
+       checker. A flipped bit in the withdrawn word is not yet
        tested
    * - CA-3
      - low
@@ -224,7 +227,8 @@ before its RTL, and the findings below were settled in the specification.
      - No commit check was added. The specification requires a start after
        READY and gives the outcome of an earlier one.
      - ``top_memory_early`` (a start during the clear sets both underrun
-       flags, a start after READY runs clean)
+       flags, a start after READY runs clean). It is a known issue, because
+       the code checkers assert that no generator underruns at all
    * - CA-4
      - low
      - A window write of word B of a running channel is expected at the next

@@ -64,7 +64,8 @@ The features and the tests that cover them are listed below.
        behind bursts of every generator, a channel armed at the wrap, the
        27-cycle wait and the 32-cycle APB bound (CA-1), a memory-code start
        before READY (CA-3)
-     - ``top_code_wait``, ``top_memory_early``, ``make formal`` (``sram``)
+     - ``code_sram_wait``, ``top_code_wait``, ``top_memory_early`` (known
+       issue), ``make formal`` (``sram``)
    * - Front end: tick, strobe fault and skew, 64-bit count
      - ``fe``, ``top_errors_reset``, ``make formal`` (``fe_count``)
    * - Decimator and magnitude histograms: windows, restarts, stops, writes
