@@ -105,6 +105,32 @@ of every channel is cleared. The first APB access after ``rst_n`` rises is
 served normally. There is one clock domain, so no part of the block is reset
 alone. RAM contents are never relied on after reset.
 
+The outcome of a reset that meets activity at the ports is listed below.
+
+==========================================  ======================================
+Activity when ``rst_n`` falls               Outcome
+==========================================  ======================================
+APB transfer waiting for PREADY             Never completed. The master starts it
+                                            again after reset, and nothing it
+                                            wrote remains
+Sample strobes                              Ignored while ``rst_n`` is low, with
+                                            no STROBE_FAULT or STROBE_SKEW. A
+                                            strobe sampled at the first edge with
+                                            ``rst_n`` high is the tick of sample 0
+Channels in RUN or ARMED                    IDLE, with no dump and no commit
+                                            result. A pending commit is dropped
+Acquisition job running or queued           Dropped with no result and no
+                                            ACQ_DONE. Both queues are empty and
+                                            SNAP_VALID is clear, so a REUSE job
+                                            captures a new snapshot
+Code SRAM clear                             Started again from word 0. READY rises
+                                            4,096 cycles after the last rise of
+                                            ``rst_n``
+APB setup at the first edge with            Served normally. A forwarded register
+``rst_n`` high                              reads its reset value, and a code SRAM
+                                            window access gets PSLVERR until READY
+==========================================  ======================================
+
 3. Register Map
 ===============
 
@@ -709,7 +735,9 @@ access can enter.
 A memory-code generator fetches its first two words once its channel is
 armed and keeps a copy of the first word for the wrap. It fetches every further
 word when it enters the word before, so each fetch has at least 64 chips of
-slack, and it reads nothing once its channel has left RUN. A generator that
+slack, and it reads nothing once its channel has left RUN. Window accesses and
+generator fetches share one round robin (Section 2.5 of the datapath
+specification), so neither waits more than 27 cycles for its grant. A generator that
 steps into a word it has not received sets its CODE_UNDERRUN flag and
 CODE_UNDERRUN, which the design does not reach.
 
@@ -749,7 +777,9 @@ The outcome where requests meet on one address or resource is listed below.
    * - FIFO pop against a push
      - Both take effect.
    * - Code SRAM requests
-     - Channel generators (round robin), then APB, then acquisition, then the scrubber.
+     - Channel generators and APB in one round robin, then acquisition, then the scrubber. A window access completes within 32 cycles.
+   * - APB word write against a generator read of the same word
+     - The order is free. The generator gets the whole old or the whole new word. A running generator sees a write at its next read of the word, and word B, like every word of a code of at most 64 chips, is read only after an arm, so a change to it takes effect at the next start.
    * - APB word write against a scrub write-back of the same word
      - The APB write is served before the scrub read or after the write-back, never between, so the APB data stays.
    * - Scrub read against a generator read of the same word
