@@ -165,10 +165,10 @@ of a running channel never underruns. The first word after an arm is held
 within 33 cycles of the arm in the same way, well before the start sample,
 which is at least 16 samples after the commit.
 
-Nothing is fetched during the clear after reset. A memory-code channel must
-therefore be started only once CODE_STATUS.READY is set. A channel that
-starts earlier steps without its first word, sets its CODE_UNDERRUN flags and
-delivers undefined chips until it is armed again.
+Nothing is fetched during the clear after reset. The register unit therefore
+refuses a start of a memory code until CODE_STATUS.READY is set, with result
+NOT_READY (interface specification, Section 4.4.1), so no generator is armed
+on a memory code during the clear.
 
 3. Numerically Controlled Oscillators
 =====================================

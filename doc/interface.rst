@@ -125,7 +125,9 @@ Acquisition job running or queued           Dropped with no result and no
                                             captures a new snapshot
 Code SRAM clear                             Started again from word 0. READY rises
                                             4,096 cycles after the last rise of
-                                            ``rst_n``
+                                            ``rst_n``, and until then a start of
+                                            a memory code is refused with
+                                            NOT_READY
 APB setup at the first edge with            Served normally. A forwarded register
 ``rst_n`` high                              reads its reset value, and a code SRAM
                                             window access gets PSLVERR until READY
@@ -190,7 +192,7 @@ Bit  Name               Set by
 0    DUMP_READY         Summary of DUMP_READY_0 and DUMP_READY_1
 1    LOCK_LOSS          Summary of LOCK_LOSS_0 and LOCK_LOSS_1
 2    COMMIT_DONE        A commit ended (any band)
-3    COMMIT_ERR         A commit ended with result INVALID
+3    COMMIT_ERR         A commit ended with result INVALID or NOT_READY
 4    START_LATE         A commit ended with result START_LATE
 5    LOOP_OVERRUN       A second dump before service, or a torn dump read
 6    STROBE_FAULT       A strobe less than three cycles after a tick
@@ -225,8 +227,7 @@ Offset             Name                 Access  Description
 0x100              COMMIT               WO      [3:0] CHANNEL, [9:8] MODE
                                                 (0 update, 1 start, 2 stop)
 0x104              COMMIT_STATUS        RO      [0] PENDING, [5:4] RESULT of the
-                                                last commit (0 applied,
-                                                1 invalid, 2 start late),
+                                                last commit (Section 4.4.1),
                                                 [11:8] its channel,
                                                 [23:16] its failed checks.
                                                 RESULT, CHANNEL and the
@@ -326,7 +327,27 @@ Bit  Check
 
 The integration limits are 1 ms and 20 ms (30,690 and 613,800 samples) with a
 tolerance of 32 samples, because the nominal rates 1/3 and 1/30 chip per
-sample are not exact in 32 bits. The commit is then applied as listed below.
+sample are not exact in 32 bits.
+
+A start whose pilot or data generator has MEMORY set and that passes every
+check is refused while CODE_STATUS.READY of the band is low, because no
+generator can fetch a word during the clear after reset (Section 8). The
+commit ends at once with result NOT_READY, COMMIT_ERR and no failed check, and
+the channel is not changed in any state. The check takes READY in the cycle
+after the COMMIT write completes. Updates and stops do not depend on READY.
+
+The results in COMMIT_STATUS.RESULT are listed below.
+
+=====  ==========  ===========================================================
+Value  Result      Meaning
+=====  ==========  ===========================================================
+0      APPLIED     The commit was applied
+1      INVALID     A check failed. COMMIT_STATUS[23:16] holds the failed checks
+2      START_LATE  A start found its start time late (see below)
+3      NOT_READY   A start of a memory code was refused during the clear
+=====  ==========  ===========================================================
+
+A commit that passes the checks and the READY check is applied as listed below.
 
 ========  ==========  ========================================================
 Channel   Mode        Outcome
@@ -739,7 +760,9 @@ slack, and it reads nothing once its channel has left RUN. Window accesses and
 generator fetches share one round robin (Section 2.5 of the datapath
 specification), so neither waits more than 27 cycles for its grant. A generator that
 steps into a word it has not received sets its CODE_UNDERRUN flag and
-CODE_UNDERRUN, which the design does not reach.
+CODE_UNDERRUN, which the design does not reach. Nothing is fetched during the
+clear, so a start of a memory code is refused until READY is set (Section
+4.4.1).
 
 9. Ordering Rules
 =================
@@ -770,6 +793,8 @@ The outcome where requests meet on one address or resource is listed below.
      - The channel is latched in RUN with its initial phases.
    * - Epoch latch on a stop boundary
      - The channel is latched IDLE.
+   * - Start commit of a memory code against the rise of READY
+     - The commit check takes READY in the cycle after the COMMIT write completes. A write completed in the cycle before READY rises, or later, passes it, and an earlier one ends with NOT_READY.
    * - Two commits in one band
      - The second gets PSLVERR.
    * - IRQ or W1C bit cleared against its event

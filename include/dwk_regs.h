@@ -189,6 +189,7 @@
 #define DWK_RESULT_APPLIED           0u
 #define DWK_RESULT_INVALID           1u
 #define DWK_RESULT_START_LATE        2u
+#define DWK_RESULT_NOT_READY         3u
 
 /* Failed checks (COMMIT_STATUS[23:16]) */
 #define DWK_CHECK_PILOT              (1u << 0)
