@@ -18,7 +18,7 @@ MASK32 = WORD - 1
 
 IDLE, ARMED, RUN = 0, 1, 2
 UPDATE, START, STOP = 0, 1, 2
-APPLIED, INVALID, START_LATE = 0, 1, 2
+APPLIED, INVALID, START_LATE, NOT_READY = 0, 1, 2, 3
 
 START_MARGIN = 16
 EPOCH_MARGIN = 128
@@ -1018,9 +1018,13 @@ class Block:
         self.commits.append(commit)
         if commit.checks:
             commit.result = INVALID
+        elif mode == START and (config.pilot.memory or config.data.memory) \
+                and not self.code_ready(time):
+            commit.result = NOT_READY
+        if commit.result != APPLIED:
             commit.applied = time
             self.irq_events += [(time, IRQ_COMMIT_DONE), (time, IRQ_COMMIT_ERR)]
-            self.commit_status[band] = ((INVALID << 4) | (channel << 8)
+            self.commit_status[band] = ((commit.result << 4) | (channel << 8)
                                         | (commit.checks << 16))
             return True
         self.commit_pending[band] = commit
