@@ -116,7 +116,8 @@ package dwk_pkg;
   typedef enum logic [1:0] {
     RESULT_APPLIED    = 2'd0,
     RESULT_INVALID    = 2'd1,
-    RESULT_START_LATE = 2'd2
+    RESULT_START_LATE = 2'd2,
+    RESULT_NOT_READY  = 2'd3
   } dwk_commit_result_e;
 
   typedef struct packed {

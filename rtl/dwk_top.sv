@@ -72,6 +72,7 @@ module dwk_top
   logic [NUM_BANDS-1:0]                   ecc_single;
   logic [NUM_BANDS-1:0]                   ecc_double;
   logic [NUM_BANDS-1:0]                   code_underrun;
+  logic [NUM_BANDS-1:0]                   code_ready;
 
   // ===========================================================================
   // Front end
@@ -113,7 +114,8 @@ module dwk_top
         .dump_done    (dump_done[b]),
         .ecc_single   (ecc_single[b]),
         .ecc_double   (ecc_double[b]),
-        .code_underrun(code_underrun[b])
+        .code_underrun(code_underrun[b]),
+        .code_ready   (code_ready[b])
     );
   end
 
@@ -218,7 +220,8 @@ module dwk_top
       .acq_queue_full(acq_queue_full),
       .ecc_single    (ecc_single),
       .ecc_double    (ecc_double),
-      .code_underrun (code_underrun)
+      .code_underrun (code_underrun),
+      .code_ready    (code_ready)
   );
 
 endmodule

@@ -21,7 +21,8 @@ module dwk_band
     output logic              [NUM_CHANNELS-1:0] dump_done,
     output logic                                 ecc_single,
     output logic                                 ecc_double,
-    output logic                                 code_underrun
+    output logic                                 code_underrun,
+    output logic                                 code_ready
 );
 
   dwk_chan_if #(.NUM_CHANNELS(NUM_CHANNELS)) chan ();
@@ -57,7 +58,8 @@ module dwk_band
       .fill         (fill),
       .ecc_single   (ecc_single),
       .ecc_double   (ecc_double),
-      .code_underrun(code_underrun)
+      .code_underrun(code_underrun),
+      .code_ready   (code_ready)
   );
 
   // ===========================================================================

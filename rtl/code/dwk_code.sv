@@ -18,7 +18,8 @@ module dwk_code
            dwk_fill_if.slave fill,
     output logic             ecc_single,
     output logic             ecc_double,
-    output logic             code_underrun
+    output logic             code_underrun,
+    output logic             code_ready
 );
 
   localparam int GENERATORS = 2 * NUM_CHANNELS;
@@ -136,6 +137,7 @@ module dwk_code
   );
 
   assign fill.data[BAND] = read_data;
+  assign code_ready = ready;
 
   dwk_code_ctrl #(
       .BAND      (BAND),

@@ -53,7 +53,10 @@ module dwk_regs
     input logic                                   acq_queue_full,
     input logic [NUM_BANDS-1:0]                   ecc_single,
     input logic [NUM_BANDS-1:0]                   ecc_double,
-    input logic [NUM_BANDS-1:0]                   code_underrun
+    input logic [NUM_BANDS-1:0]                   code_underrun,
+
+    // Code SRAM clear ended
+    input logic [NUM_BANDS-1:0] code_ready
 );
 
   dwk_regs_decode_t                                    decode;
@@ -71,7 +74,7 @@ module dwk_regs
   logic             [          31:0]                   band_stage_rdata;
   logic             [          31:0]                   band_commit_status;
   logic             [ NUM_BANDS-1:0]                   commit_done;
-  logic             [ NUM_BANDS-1:0]                   commit_invalid;
+  logic             [ NUM_BANDS-1:0]                   commit_error;
   logic             [ NUM_BANDS-1:0]                   commit_late;
 
   logic             [     IRQ_W-1:0]                   cause_set;
@@ -200,6 +203,7 @@ module dwk_regs
         .write_index   (access_offset[STAGE_INDEX_W+1:2]),
         .wdata         (access_wdata),
         .strb          (access_strb),
+        .code_ready    (code_ready[b]),
         .commit_status (commit_status[b]),
         .pending       (pending[b]),
         .commit_req    (commit.req[b]),
@@ -210,7 +214,7 @@ module dwk_regs
         .commit_result (commit.result[b]),
         .commit_taken  (commit.taken[b]),
         .commit_done   (commit_done[b]),
-        .commit_invalid(commit_invalid[b]),
+        .commit_error  (commit_error[b]),
         .commit_late   (commit_late[b])
     );
 
@@ -226,7 +230,7 @@ module dwk_regs
   always_comb begin
     cause_set                     = '0;
     cause_set[IRQ_COMMIT_DONE]    = |commit_done;
-    cause_set[IRQ_COMMIT_ERR]     = |commit_invalid;
+    cause_set[IRQ_COMMIT_ERR]     = |commit_error;
     cause_set[IRQ_START_LATE]     = |commit_late;
     cause_set[IRQ_LOOP_OVERRUN]   = loop_overrun;
     cause_set[IRQ_STROBE_FAULT]   = strobe_fault;

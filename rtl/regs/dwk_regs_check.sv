@@ -20,8 +20,10 @@ module dwk_regs_check
     input  logic         [           31:0] base_rate,
     input  logic         [  CHANNEL_W-1:0] channel,
     input  logic         [            1:0] mode,
+    input  logic                           code_ready,
     output logic                           done,
-    output logic         [     CHECKS-1:0] failed
+    output logic         [     CHECKS-1:0] failed,
+    output logic                           not_ready
 );
 
   localparam int PRODUCT_W = EPOCHS_W + CHIP_W;
@@ -170,15 +172,17 @@ module dwk_regs_check
   logic [   CHECKS-1:0] field_failed;
   logic [   CHIP_W-1:0] reference_length;
   logic [PRODUCT_W-1:0] length_product;
+  logic                 memory_not_ready;
   logic                 stage1_valid;
 
   assign reference_length = ref_data ? data.length : pilot.length;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage1_valid   <= 1'b0;
-      field_failed   <= '0;
-      length_product <= '0;
+      stage1_valid     <= 1'b0;
+      field_failed     <= '0;
+      length_product   <= '0;
+      memory_not_ready <= 1'b0;
     end else begin
       stage1_valid <= start;
       if (start) begin
@@ -215,6 +219,9 @@ module dwk_regs_check
         field_failed[CHECK_INTEGRATION] <= 1'b0;
         field_failed[CHECK_COMMAND] <= 32'(channel) >= NUM_CHANNELS || mode == 2'd3;
         length_product <= PRODUCT_W'(epochs) * PRODUCT_W'(reference_length);
+
+        // Memory-code start before READY
+        memory_not_ready <= mode == COMMIT_START && (pilot.memory || data.memory) && !code_ready;
       end
     end
   end
@@ -231,5 +238,6 @@ module dwk_regs_check
 
   assign done = stage1_valid;
   assign failed = field_failed | (CHECKS'(integration_failed) << CHECK_INTEGRATION);
+  assign not_ready = memory_not_ready;
 
 endmodule

@@ -19,6 +19,7 @@ module dwk_regs_stage
     input  logic [STAGE_INDEX_W-1:0] write_index,
     input  logic [             31:0] wdata,
     input  logic [              3:0] strb,
+    input  logic                     code_ready,
     output logic [             31:0] commit_status,
     output logic                     pending,
 
@@ -33,7 +34,7 @@ module dwk_regs_stage
 
     // Commit end
     output logic commit_done,
-    output logic commit_invalid,
+    output logic commit_error,
     output logic commit_late
 );
 
@@ -135,6 +136,8 @@ module dwk_regs_stage
   logic                               check_start;
   logic                               check_done;
   logic               [   CHECKS-1:0] check_failed;
+  logic                               check_not_ready;
+  logic                               refused;
   dwk_commit_result_e                 applied_result;
   logic                               ending;
   dwk_commit_result_e                 end_result;
@@ -159,9 +162,13 @@ module dwk_regs_stage
       .base_rate         (commit_cfg.base_rate),
       .channel           (commit_channel),
       .mode              (mode_field),
+      .code_ready        (code_ready),
       .done              (check_done),
-      .failed            (check_failed)
+      .failed            (check_failed),
+      .not_ready         (check_not_ready)
   );
+
+  assign refused = check_failed != '0 || check_not_ready;
 
   // End conditions
   always_comb begin
@@ -169,8 +176,8 @@ module dwk_regs_stage
     end_result = applied_result;
     case (state)
       COMMIT_DECIDE: begin
-        ending     = check_done && check_failed != '0;
-        end_result = RESULT_INVALID;
+        ending     = check_done && refused;
+        end_result = (check_failed != '0) ? RESULT_INVALID : RESULT_NOT_READY;
       end
       COMMIT_REQUEST, COMMIT_WAIT_APPLIED: begin
         ending     = commit_applied && commit_taken;
@@ -202,7 +209,7 @@ module dwk_regs_stage
         COMMIT_CHECK: state <= COMMIT_DECIDE;
         COMMIT_DECIDE: begin
           if (check_done) begin
-            state <= (check_failed != '0) ? COMMIT_IDLE : COMMIT_REQUEST;
+            state <= refused ? COMMIT_IDLE : COMMIT_REQUEST;
           end
         end
         COMMIT_REQUEST, COMMIT_WAIT_APPLIED: begin
@@ -230,13 +237,13 @@ module dwk_regs_stage
     end
   end
 
-  assign pending        = state != COMMIT_IDLE;
-  assign commit_req     = state == COMMIT_REQUEST;
-  assign commit_mode    = dwk_commit_mode_e'(mode_field);
+  assign pending      = state != COMMIT_IDLE;
+  assign commit_req   = state == COMMIT_REQUEST;
+  assign commit_mode  = dwk_commit_mode_e'(mode_field);
 
-  assign commit_done    = ending;
-  assign commit_invalid = ending && end_result == RESULT_INVALID;
-  assign commit_late    = ending && end_result == RESULT_START_LATE;
+  assign commit_done  = ending;
+  assign commit_error = ending && end_result inside {RESULT_INVALID, RESULT_NOT_READY};
+  assign commit_late  = ending && end_result == RESULT_START_LATE;
 
   always_comb begin
     commit_status                                = '0;

@@ -86,6 +86,7 @@ module tb_code;
   logic ecc_single;
   logic ecc_double;
   logic code_underrun;
+  logic code_ready;
 
   dwk_code #(
       .NUM_BANDS   (1),
@@ -100,7 +101,8 @@ module tb_code;
       .fill         (fill),
       .ecc_single   (ecc_single),
       .ecc_double   (ecc_double),
-      .code_underrun(code_underrun)
+      .code_underrun(code_underrun),
+      .code_ready   (code_ready)
   );
 
   initial begin

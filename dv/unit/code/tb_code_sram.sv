@@ -66,6 +66,7 @@ module tb_code_sram;
   logic ecc_single;
   logic ecc_double;
   logic code_underrun;
+  logic code_ready;
 
   dwk_code #(
       .NUM_BANDS   (1),
@@ -80,7 +81,8 @@ module tb_code_sram;
       .fill         (fill),
       .ecc_single   (ecc_single),
       .ecc_double   (ecc_double),
-      .code_underrun(code_underrun)
+      .code_underrun(code_underrun),
+      .code_ready   (code_ready)
   );
 
   initial begin
@@ -346,7 +348,7 @@ module tb_code_sram;
     // after reset
     ready_after = 0;
     @(negedge clk);
-    while (u_code.u_sram.ready !== 1'b1) begin
+    while (code_ready !== 1'b1) begin
       ready_after++;
       @(negedge clk);
     end
@@ -770,7 +772,7 @@ module tb_code_sram;
       fail("window read in the first cycle after reset not refused");
     end
     expect_read(SCRUB, 32'h0, 1'b0);
-    while (u_code.u_sram.ready !== 1'b1) @(posedge clk);
+    while (code_ready !== 1'b1) @(posedge clk);
     expect_counts(0, 0, 0, 0);
     expect_read(SCRUB_ADDR, 32'h0, 1'b0);
     for (int word = 0; word < CODE_WORDS; word++) begin

@@ -149,6 +149,24 @@ module tb_regs #(
     assign code_underrun[b] = cause_in[15] && cause_band == b;
   end
 
+  // Code SRAM clear of each band, ended a random time after reset, or held
+  // by the directed cases
+  logic [NUM_BANDS-1:0] code_ready = '0;
+  int unsigned clear_left[NUM_BANDS];
+  bit hold_clear = 1'b0;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      if (!rst_n) begin
+        code_ready[b] <= 1'b0;
+        clear_left[b] = $urandom_range(3000);
+      end else begin
+        code_ready[b] <= clear_left[b] == 0 && !hold_clear;
+        if (clear_left[b] != 0) clear_left[b]--;
+      end
+    end
+  end
+
   dwk_regs #(
       .NUM_BANDS   (NUM_BANDS),
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -191,7 +209,8 @@ module tb_regs #(
       .acq_queue_full(cause_in[12]),
       .ecc_single    (ecc_single),
       .ecc_double    (ecc_double),
-      .code_underrun (code_underrun)
+      .code_underrun (code_underrun),
+      .code_ready    (code_ready)
   );
 
   // ===========================================================================
@@ -327,6 +346,8 @@ module tb_regs #(
   bit m_checked[NUM_BANDS];
   int unsigned m_commit_cycle[NUM_BANDS];
   logic [6:0] m_fails[NUM_BANDS];
+  bit m_memory_start[NUM_BANDS];
+  bit m_not_ready[NUM_BANDS];
   logic [3:0] m_channel[NUM_BANDS];
   logic [1:0] m_mode[NUM_BANDS];
   bit m_requested[NUM_BANDS];
@@ -360,6 +381,7 @@ module tb_regs #(
   int unsigned error_kind[11];
   int unsigned commits_started = 0;
   int unsigned commits_invalid = 0;
+  int unsigned commits_not_ready = 0;
   int unsigned commits_ended = 0;
   int unsigned check_seen[7];
   int unsigned locked_refusals = 0;
@@ -825,6 +847,9 @@ module tb_regs #(
         m_channel[m_band]      = m_wdata[3:0];
         m_mode[m_band]         = m_wdata[9:8];
         m_fails[m_band]        = expected_fails(m_band, m_wdata[3:0], m_wdata[9:8]);
+        m_memory_start[m_band] = m_wdata[9:8] == 2'd1
+                              && (m_stage[m_band]['h00/4][24] || m_stage[m_band]['h24/4][24]);
+        m_not_ready[m_band]    = 1'b0;
         commits_started++;
         for (int c = 0; c < 7; c++) begin
           if (m_fails[m_band][c]) check_seen[c]++;
@@ -834,14 +859,15 @@ module tb_regs #(
     endcase
   endfunction
 
-  // An invalid commit ends CHECK_CYCLES cycles after its write. A valid one
-  // requests in the next cycle and ends at the edge of taken.
+  // An invalid commit, or a memory-code start that finds READY low at the
+  // edge after its write, ends CHECK_CYCLES cycles after the write. A valid
+  // one requests in the next cycle and ends at the edge of taken.
   function automatic void end_commit(int unsigned b, dwk_commit_result_e outcome);
     m_pending[b] = 1'b0;
     m_status[b]  = (32'(outcome) << 4) | (32'(m_channel[b]) << 8);
     if (outcome == RESULT_INVALID) m_status[b] |= 32'(m_fails[b]) << 16;
     m_sticky[IRQ_COMMIT_DONE] = 1'b1;
-    if (outcome == RESULT_INVALID) m_sticky[IRQ_COMMIT_ERR] = 1'b1;
+    if (outcome inside {RESULT_INVALID, RESULT_NOT_READY}) m_sticky[IRQ_COMMIT_ERR] = 1'b1;
     if (outcome == RESULT_START_LATE) m_sticky[IRQ_START_LATE] = 1'b1;
     commits_ended++;
   endfunction
@@ -849,7 +875,7 @@ module tb_regs #(
   function automatic void check_commits();
     for (int b = 0; b < NUM_BANDS; b++) begin
       bit request_due;
-      request_due = m_pending[b] && m_fails[b] == '0 && !m_requested[b]
+      request_due = m_pending[b] && m_fails[b] == '0 && !m_not_ready[b] && !m_requested[b]
                  && cycle == m_commit_cycle[b] + CHECK_CYCLES + 1;
       if (commit_bus.req[b] !== request_due) begin
         fail($sformatf(
@@ -866,10 +892,18 @@ module tb_regs #(
       if (request_due) m_requested[b] = 1'b1;
       if (!m_pending[b]) continue;
 
+      if (cycle == m_commit_cycle[b] + 1) begin
+        m_not_ready[b] = m_memory_start[b] && !code_ready[b];
+      end
       if (m_fails[b] != '0) begin
         if (cycle == m_commit_cycle[b] + CHECK_CYCLES) begin
           end_commit(b, RESULT_INVALID);
           commits_invalid++;
+        end
+      end else if (m_not_ready[b]) begin
+        if (cycle == m_commit_cycle[b] + CHECK_CYCLES) begin
+          end_commit(b, RESULT_NOT_READY);
+          commits_not_ready++;
         end
       end else if (m_requested[b]) begin
         if (applied[b]) begin
@@ -981,6 +1015,7 @@ module tb_regs #(
 
   // One check fails at a time, then the staging is made valid again
   task automatic check_table(input int unsigned b);
+    int unsigned refused_before;
     stage_valid(b);
     commit_wait(b, 32'h0000_0103);
 
@@ -1067,6 +1102,44 @@ module tb_regs #(
     commit_wait(b, 32'h0000_0300);
     commit_wait(b, 32'h0000_0200);
     commit_wait(b, 32'h0000_000F);
+
+    // Memory-code starts during the clear, then after it
+    stage_valid(b);
+    write_reg(band_address(b, 'h0C), 32'h0000_0010);
+    write_reg(band_address(b, 'h00), 32'h010A_03FF);
+    hold_clear = 1'b1;
+    repeat (2) @(posedge clk);
+    commit_wait(b, 32'h0000_0104);
+    commit_wait(b, 32'h0000_0004);
+    commit_wait(b, 32'h0000_0204);
+    write_reg(band_address(b, 'h54), 32'h0000_0000);
+    commit_wait(b, 32'h0000_0104);
+    write_reg(band_address(b, 'h54), 32'h0888_8889);
+    write_reg(band_address(b, 'h00), 32'h000A_03FF);
+    write_reg(band_address(b, 'h30), 32'h0000_0100);
+    write_reg(band_address(b, 'h24), 32'h010A_03FF);
+    commit_wait(b, 32'h0000_0105);
+    hold_clear = 1'b0;
+    while (!code_ready[b]) @(posedge clk);
+    commit_wait(b, 32'h0000_0105);
+
+    // READY rising at each cycle around the COMMIT write
+    refused_before = commits_not_ready;
+    for (int delay = 0; delay < 6; delay++) begin
+      hold_clear = 1'b1;
+      repeat (2) @(posedge clk);
+      fork
+        commit_wait(b, 32'h0000_0105);
+        begin
+          repeat (delay) @(posedge clk);
+          hold_clear = 1'b0;
+        end
+      join
+    end
+    if (commits_not_ready == refused_before || commits_not_ready >= refused_before + 6) begin
+      fail($sformatf("band %0d: %0d of 6 starts refused around the rise of READY", b,
+                     commits_not_ready - refused_before));
+    end
     stage_valid(b);
   endtask
 
@@ -1397,6 +1470,7 @@ module tb_regs #(
     require("commits", commits_started, 60);
     require("commits ended", commits_ended, 60);
     require("invalid commits", commits_invalid, 30);
+    require("memory starts refused before READY", commits_not_ready, 2 * NUM_BANDS);
     for (int c = 0; c < 7; c++) require($sformatf("failures of check %0d", c), check_seen[c], 2);
     require("integration limit passes", integration_passes, 6);
     require("integration limit failures", integration_fails, 6);
