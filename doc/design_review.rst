@@ -224,11 +224,14 @@ before its RTL, and the findings below were settled in the specification.
      - low
      - A memory-code channel started during the clear after reset gets no
        word until the clear ends and underruns.
-     - No commit check was added. The specification requires a start after
-       READY and gives the outcome of an earlier one.
-     - ``top_memory_early`` (a start during the clear sets both underrun
-       flags, a start after READY runs clean). It is a known issue, because
-       the code checkers assert that no generator underruns at all
+     - The commit checks refuse a start of a memory code while the band's
+       READY is low, with result NOT_READY and COMMIT_ERR, so no generator
+       is armed on a memory code during the clear.
+     - ``top_memory_early`` (starts of an idle channel and of a running Gold
+       channel refused during the clear, no underrun, the same start after
+       READY bit-exact), ``regs_d``, ``regs_s`` and ``regs_random_init``
+       (start, update and stop with READY low, INVALID ahead of NOT_READY,
+       the start after READY)
    * - CA-4
      - low
      - A window write of word B of a running channel is expected at the next

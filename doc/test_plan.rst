@@ -64,8 +64,8 @@ The features and the tests that cover them are listed below.
        behind bursts of every generator, a channel armed at the wrap, the
        27-cycle wait and the 32-cycle APB bound (CA-1), a memory-code start
        before READY (CA-3)
-     - ``code_sram_wait``, ``top_code_wait``, ``top_memory_early`` (known
-       issue), ``make formal`` (``sram``)
+     - ``code_sram_wait``, ``top_code_wait``, ``top_memory_early``,
+       ``make formal`` (``sram``)
    * - Front end: tick, strobe fault and skew, 64-bit count
      - ``fe``, ``top_errors_reset``, ``make formal`` (``fe_count``)
    * - Decimator and magnitude histograms: windows, restarts, stops, writes
@@ -102,8 +102,10 @@ The features and the tests that cover them are listed below.
    * - Loop filter scale at the corners of the bandwidth range, BPSK pull-in
        with a 10 Hz DLL
      - ``trk_corners_d``, ``trk_corners_s``, ``top_bpsk_pull_in``
-   * - Registers, staging, commit checks, interrupts
-     - ``regs_d``, ``regs_s``, ``top_commits``, ``top_errors_reset``
+   * - Registers, staging, commit checks, a memory-code start refused
+       before READY, interrupts
+     - ``regs_d``, ``regs_s``, ``top_commits``, ``top_errors_reset``,
+       ``top_memory_early``
    * - Every register of every block through the offsets and fields of the C
        header, builds S and D
      - ``top_regmap_s``, ``top_regmap_d``, ``top_regmap_hist_s``,
