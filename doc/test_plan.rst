@@ -166,3 +166,59 @@ A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the
 first of two non-blocking writes from a task in one time step, where the
 language makes the last one take effect.
+
+5. Mutants
+==========
+
+The mutant table (``doc/mutants.rst``) holds 30 or more one-line faults, drawn
+by ``dv/mutants.py draw`` with the seed ``dwarka`` from the lines of one
+unit's file list, checkers left out. Each of the eight units (fe, nco, code,
+corr, trk, acq, tm and regs) holds at least four rows, two in control logic
+and two in datapath lines, so the code SRAM and acquisition engine have rows
+of their own. A unit's rows are drawn when its own tests first pass. A unit
+that falls below its share, because rows left the table with their lines,
+gets the missing rows with ``--kind``. Later draws only add rows, and the
+table is committed before any run.
+
+The shares of the current table are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Unit
+     - Control
+     - Data
+     - Rows
+   * - fe
+     - 2
+     - 2
+     - M01, M02, M34, M45
+   * - nco
+     - 3
+     - 2
+     - M03, M04, M05, M32, M33
+   * - code
+     - 4
+     - 4
+     - M08 to M11, M41 to M44
+   * - corr
+     - 3
+     - 3
+     - M12 to M15, M17, M31
+   * - trk
+     - 3
+     - 3
+     - M18 to M20, M22, M23, M36
+   * - acq
+     - 2
+     - 2
+     - M37 to M40
+   * - tm
+     - 2
+     - 2
+     - M28 to M30, M46
+   * - regs
+     - 2
+     - 2
+     - M24 to M27
