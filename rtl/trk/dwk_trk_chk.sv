@@ -14,6 +14,9 @@ module dwk_trk_chk
     input logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] req_dump,
     input logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] req_commit,
     input logic                                   pop,
+    input logic                                   service_busy,
+    input logic [   BAND_W-1:0]                   band,
+    input logic [CHANNEL_W-1:0]                   channel,
     input logic [   BAND_W-1:0]                   head_band,
     input logic [CHANNEL_W-1:0]                   head_channel,
     input logic                                   head_dump,
@@ -163,6 +166,36 @@ module dwk_trk_chk
       a_service_time :
       assert property (@(posedge clk) disable iff (!rst_n) waited < SERVICE_LIMIT)
       else $error("band %0d channel %0d waited %0d cycles for service", b, c, waited);
+    end
+  end
+
+  // Served within one integration at the shortest, from the arrival of a
+  // request to the end of its service, as the service proof states it
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_serve_band
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_serve_channel
+      logic arrival_here;
+      logic served_here;
+      int unsigned elapsed;
+
+      assign arrival_here = (req_dump[b][c] || req_commit[b][c]) &&
+          (!model_queued[b][c] || popped[b][c]);
+      assign served_here = service_busy && band == BAND_W'(b) && channel == CHANNEL_W'(c);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          elapsed <= 0;
+        end else if (arrival_here) begin
+          elapsed <= 1;
+        end else if (model_queued[b][c] || served_here) begin
+          elapsed <= elapsed + 1;
+        end else begin
+          elapsed <= 0;
+        end
+      end
+
+      a_served_time :
+      assert property (@(posedge clk) disable iff (!rst_n) elapsed < SERVICE_LIMIT)
+      else $error("band %0d channel %0d served %0d cycles after its request", b, c, elapsed);
     end
   end
 

@@ -7,8 +7,14 @@ module dwk_trk_path_chk
 (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   cordic_start,
+    input logic                   cordic_busy,
+    input logic                   cordic_done,
     input logic                   div_start,
     input logic                   div_busy,
+    input logic                   div_done,
+    input logic                   mult_busy,
+    input logic [  MUL_TAG_W-1:0] mult_out_tag,
     input logic                   filter_busy,
     input logic                   port_capture,
     input logic                   ram_capture,
@@ -23,9 +29,14 @@ module dwk_trk_path_chk
     input logic                   runs_finished
 );
 
-  // Longest busy stretches, as the service proof takes them
+  // Longest busy stretches
   localparam int DIV_LIMIT = 86;
   localparam int FILTER_LIMIT = 32;
+
+  // Engine latencies, as the latency proof shows them
+  localparam int CORDIC_CYCLES = 83;
+  localparam int DIV_CYCLES = 85;
+  localparam int MULT_STAGES = 7;
 
   logic coefficient_read;
   int unsigned div_stretch;
@@ -80,5 +91,80 @@ module dwk_trk_path_chk
   a_runs_cleared :
   assert property (@(posedge clk) disable iff (!rst_n) update_begin |=> !runs_finished)
   else $error("CORDIC runs of an earlier update counted");
+
+  // ===========================================================================
+  // Engine latencies
+  // ===========================================================================
+  // A start loads the cycles left, and done follows the last busy cycle. A
+  // CORDIC start drops a done that would fall in the same cycle, a divider
+  // start does not. A product leaves seven cycles after it enters.
+  int unsigned cordic_left;
+  int unsigned div_left;
+  logic cordic_finish;
+  logic div_finish;
+  logic [MULT_STAGES-1:0] mult_valid;
+  logic [MUL_TAG_W-1:0] mult_tag[MULT_STAGES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cordic_left   <= 0;
+      cordic_finish <= 1'b0;
+      div_left      <= 0;
+      div_finish    <= 1'b0;
+      mult_valid    <= '0;
+    end else begin
+      cordic_finish <= cordic_left == 1 && !cordic_start;
+      if (cordic_start) begin
+        cordic_left <= CORDIC_CYCLES;
+      end else if (cordic_left != 0) begin
+        cordic_left <= cordic_left - 1;
+      end
+
+      div_finish <= div_left == 1;
+      if (div_start) begin
+        div_left <= DIV_CYCLES;
+      end else if (div_left != 0) begin
+        div_left <= div_left - 1;
+      end
+
+      mult_valid <= {mult_valid[MULT_STAGES-2:0], mult_in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mult_tag[0] <= mult_in_tag;
+    for (int stage = 1; stage < MULT_STAGES; stage++) begin
+      mult_tag[stage] <= mult_tag[stage-1];
+    end
+  end
+
+  a_cordic_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) cordic_busy == (cordic_left != 0))
+  else $error("CORDIC busy %0b with %0d cycles left", cordic_busy, cordic_left);
+
+  a_cordic_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cordic_done == cordic_finish)
+  else $error("CORDIC done %0b off its latency", cordic_done);
+
+  a_divider_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) div_busy == (div_left != 0))
+  else $error("divider busy %0b with %0d cycles left", div_busy, div_left);
+
+  a_divider_done :
+  assert property (@(posedge clk) disable iff (!rst_n) div_done == div_finish)
+  else $error("divider done %0b off its latency", div_done);
+
+  a_product_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) mult_busy == (mult_valid != '0))
+  else $error("multiplier busy %0b with valid stages %b", mult_busy, mult_valid);
+
+  a_product_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) mult_out_valid == mult_valid[MULT_STAGES-1])
+  else $error("product out of its pipeline slot");
+
+  a_product_out_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mult_out_valid |-> mult_out_tag == mult_tag[MULT_STAGES-1])
+  else $error("product with tag %0d, expected %0d", mult_out_tag, mult_tag[MULT_STAGES-1]);
 
 endmodule
