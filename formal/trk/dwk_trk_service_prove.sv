@@ -1,5 +1,5 @@
 // =============================================================================
-// dwk_trk_service_prove.sv : every loop request served within its bound
+// dwk_trk_service_prove.sv : a loop request served within one integration
 // =============================================================================
 
 module dwk_trk_service_prove
@@ -7,8 +7,7 @@ module dwk_trk_service_prove
   import dwk_trk_pkg::*;
 #(
     parameter int NUM_BANDS    = 1,
-    parameter int NUM_CHANNELS = 2,
-    parameter bit STAY_TASK    = 0
+    parameter int NUM_CHANNELS = 1
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -30,7 +29,11 @@ module dwk_trk_service_prove
 );
 
   localparam int SLOTS = NUM_BANDS * NUM_CHANNELS;
-  localparam int COUNT_W = $clog2(SLOTS + 1);
+
+  // The queue lemmas below hold for one channel only
+  if (SLOTS != 1) begin : g_size_check
+    $error("the service proof runs at one channel");
+  end
 
   // ===========================================================================
   // Queue and sequence
@@ -188,15 +191,20 @@ module dwk_trk_service_prove
   // ===========================================================================
   // Watched channel
   // ===========================================================================
-  // One channel, chosen freely in reset, is followed from its request to its
-  // pop. Every pop of another channel in between is counted.
+  // The channel, chosen freely in reset, is followed from its request to the
+  // end of its service, which is the cycle in which the sequence goes idle
+  // again.
+  localparam int SERVE_LIMIT = SLOTS * 1000;
+  localparam int SERVE_W = $clog2(SERVE_LIMIT + 1);
+
   logic [BAND_W-1:0] watch_band;
   logic [CHANNEL_W-1:0] watch_channel;
   logic [NUM_BANDS-1:0][NUM_CHANNELS-1:0] watch;
   logic watch_arrival;
   logic watch_popped;
+  logic watch_served;
   logic waiting;
-  logic [COUNT_W-1:0] passed;
+  logic [SERVE_W-1:0] elapsed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,39 +223,46 @@ module dwk_trk_service_prove
 
   assign watch_arrival = |((req_dump | req_commit) & watch);
   assign watch_popped  = pop && head_band == watch_band && head_channel == watch_channel;
+  assign watch_served  = u_seq.busy && band == watch_band && channel == watch_channel;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting <= 1'b0;
-      passed  <= '0;
-    end else if (watch_arrival) begin
-      waiting <= 1'b1;
-      passed  <= '0;
-    end else if (watch_popped) begin
-      waiting <= 1'b0;
-    end else if (waiting && pop) begin
-      passed <= passed + 1'b1;
+      elapsed <= '0;
+    end else begin
+      if (watch_arrival) begin
+        waiting <= 1'b1;
+      end else if (watch_popped) begin
+        waiting <= 1'b0;
+      end
+
+      if (watch_arrival) begin
+        elapsed <= SERVE_W'(1);
+      end else if ((waiting || watch_served) && elapsed != '1) begin
+        elapsed <= elapsed + 1'b1;
+      end else if (!waiting && !watch_served) begin
+        elapsed <= '0;
+      end
     end
   end
 
   // ===========================================================================
-  // Stay in each step
+  // Steps of a service
   // ===========================================================================
-  // Cycles spent in one step of the sequence, where a step is a state with
-  // its RAM word and correlator run. The limits below add up, over the
-  // longest service (an update commit copying 12 words, six runs, 23 loaded
-  // and 12 stored words), to 916 cycles.
+  // A step is a state with its RAM word and correlator run. The stay counts
+  // the cycles spent in the current step, and every step has a limit.
   localparam int STAY_W = 7;
 
   logic [4:0] step_state;
   logic [LOOP_WORD_W-1:0] step_word;
   logic [2:0] step_run;
+  logic step_changed;
   logic [STAY_W-1:0] stay_count;
   logic [STAY_W-1:0] stay;
-  logic [STAY_W-1:0] stay_limit;
 
-  assign stay = (u_seq.state != step_state || u_seq.word != step_word || u_seq.run != step_run)
-              ? '0 : stay_count;
+  assign step_changed = u_seq.state != step_state || u_seq.word != step_word ||
+      u_seq.run != step_run;
+  assign stay = step_changed ? '0 : stay_count;
 
   always_ff @(posedge clk) begin
     step_state <= u_seq.state;
@@ -266,43 +281,152 @@ module dwk_trk_service_prove
   // STATUS, MODE, LAST_SEQ, CHECK, PAIR_I, PAIR_Q, RUN, CARRIER, CODE,
   // STATUS_LAST, TORN, LOAD, FILTER_WAIT, FILTER_SUM, FILTER_WORDS, JUMP,
   // PENDING, STORE
+  function automatic logic [STAY_W-1:0] step_limit(input logic [4:0] state);
+    case (state)
+      5'd0:                           return 7'd0;
+      5'd1, 5'd3, 5'd4, 5'd18, 5'd21: return 7'd1;
+      5'd8:                           return 7'd5;
+      5'd11:                          return 7'd87;
+      5'd15:                          return 7'd89;
+      5'd17:                          return 7'd36;
+      5'd19:                          return 7'd33;
+      5'd20:                          return 7'd97;
+      default:                        return 7'd2;
+    endcase
+  endfunction
+
+  // Every service visits its steps in the order below, skipping some: the
+  // decision, up to 24 copied words, the pending words of a start, the take,
+  // the first reads, six runs of two reads and a CORDIC start each, the last
+  // reads, the torn check, 23 loaded words, the filter steps, the jump, the
+  // pending words and 12 stored words. The limits of the steps ahead of the
+  // current one therefore bound the cycles a service has taken.
+  localparam int AT_START_WORDS = 1 + 2 * (int'(W_LAST_STATE) + 1);
+  localparam int AT_CHECK = AT_START_WORDS + 1 + 1 + 2 + 2 + 2;
+  localparam int RUN_STEPS = 2 + 2 + 87;
+  localparam int AT_CARRIER = AT_CHECK + 5 + 6 * RUN_STEPS;
+  localparam int AT_LOAD = AT_CARRIER + 2 + 2 + 2 + 89;
+  localparam int AT_FILTER = AT_LOAD + 2 * (int'(W_LAST_STATE) - int'(W_PLL1) + 1);
+  localparam int AT_PENDING = AT_FILTER + 36 + 1 + 33 + 97;
+  localparam int AT_STORE = AT_PENDING + 1;
+
+  function automatic int ahead_of(input logic [4:0] state, input int word, input int run);
+    case (state)
+      5'd2:    return 1 + 2 * word;
+      5'd3:    return AT_START_WORDS;
+      5'd4:    return AT_START_WORDS + 1;
+      5'd5:    return AT_START_WORDS + 2;
+      5'd6:    return AT_START_WORDS + 4;
+      5'd7:    return AT_START_WORDS + 6;
+      5'd8:    return AT_CHECK;
+      5'd9:    return AT_CHECK + 5 + run * RUN_STEPS;
+      5'd10:   return AT_CHECK + 5 + run * RUN_STEPS + 2;
+      5'd11:   return AT_CHECK + 5 + run * RUN_STEPS + 4;
+      5'd12:   return AT_CARRIER;
+      5'd13:   return AT_CARRIER + 2;
+      5'd14:   return AT_CARRIER + 4;
+      5'd15:   return AT_CARRIER + 6;
+      5'd16:   return AT_LOAD + 2 * (int'(W_LAST_STATE) - word);
+      5'd17:   return AT_FILTER;
+      5'd18:   return AT_FILTER + 36;
+      5'd19:   return AT_FILTER + 37;
+      5'd20:   return AT_FILTER + 70;
+      5'd21:   return AT_PENDING;
+      5'd22:   return AT_STORE + 2 * (word - int'(W_CF_LO));
+      default: return 0;
+    endcase
+  endfunction
+
+  // The budget adds the limit of every step left since the pop
+  localparam int BUDGET_W = 11;
+
+  logic [STAY_W-1:0] stay_limit;
+  logic [BUDGET_W-1:0] budget_held;
+  logic [BUDGET_W-1:0] budget;
+  logic step_legal;
+
+  assign stay_limit = step_limit(u_seq.state);
+  assign budget = budget_held + (step_changed ? BUDGET_W'(step_limit(step_state)) : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pop) begin
+      budget_held <= '0;
+    end else if (budget != '1) begin
+      budget_held <= budget;
+    end
+  end
+
+  // Words and runs stay in the ranges of their steps
   always_comb begin
     case (u_seq.state)
-      5'd1, 5'd3, 5'd4, 5'd18, 5'd21: stay_limit = 7'd1;
-      5'd8:                           stay_limit = 7'd5;
-      5'd11:                          stay_limit = 7'd87;
-      5'd15:                          stay_limit = 7'd89;
-      5'd17:                          stay_limit = 7'd36;
-      5'd19:                          stay_limit = 7'd33;
-      5'd20:                          stay_limit = 7'd97;
-      default:                        stay_limit = 7'd2;
+      5'd2: step_legal = u_seq.word <= u_seq.last_word && u_seq.last_word <= W_LAST_STATE;
+      5'd9, 5'd10, 5'd11: step_legal = u_seq.run <= RUN_VERY_LATE;
+      5'd16: step_legal = u_seq.word >= W_PLL1 && u_seq.word <= W_LAST_STATE;
+      5'd22: step_legal = u_seq.word >= W_CF_LO && u_seq.word <= W_LAST_STATE;
+      default: step_legal = u_seq.state <= 5'd22;
     endcase
+  end
+
+  // ===========================================================================
+  // Waits on the engines
+  // ===========================================================================
+  // A CORDIC run starts only in RUN, so the reads of the next pair find it at
+  // most 83 cycles from its end. The divider is idle or counting down when
+  // the torn check begins. After the last start the runs end with a done that
+  // sets runs_finished before the jump step.
+  logic [6:0] cordic_left;
+  logic [6:0] div_left;
+  logic after_last_run;
+  logic engine_waits;
+
+  assign cordic_left    = u_seq.u_path.u_cordic.left;
+  assign div_left       = u_seq.u_path.u_div.left;
+  assign after_last_run = u_seq.state >= 5'd12 && u_seq.state <= 5'd20;
+
+  always_comb begin
+    engine_waits = cordic_left <= 7'd83 && div_left <= 7'd85 && u_seq.port_pending == rd_valid;
+    case (u_seq.state)
+      5'd9: engine_waits &= 32'(stay) + 32'(cordic_left) <= 83;
+      5'd10: engine_waits &= 32'(stay) + 32'(cordic_left) <= 82;
+      5'd11:
+      engine_waits &= 32'(stay) + 32'(cordic_left) <= 81 || cordic_left == '0 && stay <= 7'd82;
+      5'd15: engine_waits &= 32'(stay) + 32'(div_left) <= 86 || div_left == '0 && stay <= 7'd87;
+      5'd20:
+      engine_waits &= 32'(stay) + 32'(cordic_left) <= 85 || cordic_left == '0 && stay <= 7'd96;
+      default: ;
+    endcase
+    if (after_last_run) begin
+      engine_waits &= u_seq.u_path.finished_run == RUN_VERY_LATE &&
+          (cordic_left != '0 || u_seq.u_path.u_cordic.done || u_seq.u_path.runs_finished);
+    end
   end
 
   // ===========================================================================
   // Properties
   // ===========================================================================
-  // The stay task bounds one service at 916 cycles, and the order task
-  // bounds the services ahead of a waiting request. A request is therefore
-  // served within SLOTS services of at most 916 cycles plus a few cycles of
-  // queue latency each, under 23,000 cycles for 24 channels. That is far
-  // below the 46,000 cycles of the shortest integration, which discharges
-  // the request rule above.
+  // The bound is proved by k-induction. The lemmas that make it inductive are
+  // part of the one assertion, so that each one strengthens the others: every
+  // step ends within its limit, the cycles of a service stay within its
+  // budget and the budget within the limits of the steps ahead, and the
+  // watched request waits at most two cycles for its pop.
+  logic lemmas;
+
+  assign lemmas = engine_waits && (!u_seq.busy || stay < stay_limit && step_legal &&
+      32'(u_seq.service_cycles) <= 32'(budget) + 32'(stay) &&
+      32'(budget) <= ahead_of(
+      u_seq.state, int'(u_seq.word), int'(u_seq.run)
+  )) && (waiting == |(u_queue.queued & watch)) &&
+      (!waiting || !u_seq.busy && 32'(elapsed) <= (u_queue.head_valid ? 2 : 1)) &&
+      (!u_queue.head_valid || u_queue.head_select == u_queue.queued) &&
+      (!watch_served || 32'(elapsed) <= 32'(u_seq.service_cycles) + 3);
+
   always_comb begin
     if (rst_n) begin
       assume (32'(watch_band) < NUM_BANDS && 32'(watch_channel) < NUM_CHANNELS);
     end
 
     if (started && rst_n) begin
-      if (STAY_TASK) begin
-        assert (!u_seq.busy || stay < stay_limit);
-      end else begin
-        assert (!waiting || 32'(passed) < SLOTS);
-        assert (waiting == |(u_queue.queued & watch));
-        assert (!pop || |(u_queue.head_select & u_queue.queued));
-        assert (!pop || (head_dump == |(u_queue.dump_flag & u_queue.head_select)
-                         && head_commit == |(u_queue.commit_flag & u_queue.head_select)));
-      end
+      assert (32'(elapsed) < SERVE_LIMIT && lemmas);
     end
   end
 

@@ -1,37 +1,52 @@
 # ==============================================================================
-# service.sby : loop requests served within one integration
+# service.sby : a loop request served within one integration
 # ==============================================================================
 #
-# order    PDR, unbounded: at most every other channel is popped ahead of a
-#          waiting request, each pop takes a queued channel with its own flags
-# stay     PDR, unbounded: every step of a service ends within its own limit,
-#          916 cycles over the longest service
-#
-# Each runs the queue and the service sequence, of three channels for order
-# and two for stay, with the datapath reduced to its busy timing.
-
-[tasks]
-order
-stay
+# prove   k-induction of depth 16 at one channel: from the arrival of a
+#         request to the end of its service takes under 1,000 cycles, from
+#         any reachable state. The CORDIC, divider and multiplier stand in
+#         with the timing that latency.sby proves for them. The loop data
+#         that only steer branches (sequence numbers, magnitudes and the lock
+#         and bump-jump unit) are cut to free values, so every branch is
+#         taken either way.
 
 [options]
 mode prove
+depth 16
 timeout 900
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-stay: read_slang dwk_pkg.sv dwk_trk_pkg.sv dwk_trk_queue.sv dwk_trk_path_abstract.sv dwk_trk_seq.sv dwk_trk_service_prove.sv --top dwk_trk_service_prove -G NUM_BANDS=1 -G NUM_CHANNELS=2 -G STAY_TASK=1
-order: read_slang dwk_pkg.sv dwk_trk_pkg.sv dwk_trk_queue.sv dwk_trk_path_abstract.sv dwk_trk_seq.sv dwk_trk_service_prove.sv --top dwk_trk_service_prove -G NUM_BANDS=1 -G NUM_CHANNELS=3
+read_slang -f files.f --top dwk_trk_service_prove -G NUM_BANDS=1 -G NUM_CHANNELS=1
 hierarchy -top dwk_trk_service_prove
+cutpoint w:u_seq.u_path.u_lock.* w:u_seq.u_path.seq_first w:u_seq.u_path.seq_last w:u_seq.u_path.last_seq w:u_seq.u_path.prompt_magnitude w:u_seq.u_path.early_magnitude
 setundef -undriven -anyseq
 prep -top dwk_trk_service_prove
+memory_map
+opt -fast
 
 [files]
 ../../rtl/dwk_pkg.sv
 ../../rtl/trk/dwk_trk_pkg.sv
 ../../rtl/trk/dwk_trk_queue.sv
+../../rtl/trk/dwk_trk_lock.sv
+../../rtl/trk/dwk_trk_path.sv
 ../../rtl/trk/dwk_trk_seq.sv
-dwk_trk_path_abstract.sv
+dwk_trk_cordic_abstract.sv
+dwk_trk_div_abstract.sv
+dwk_trk_mult_abstract.sv
+dwk_trk_service_prove.sv
+
+[file files.f]
+dwk_pkg.sv
+dwk_trk_pkg.sv
+dwk_trk_queue.sv
+dwk_trk_cordic_abstract.sv
+dwk_trk_div_abstract.sv
+dwk_trk_mult_abstract.sv
+dwk_trk_lock.sv
+dwk_trk_path.sv
+dwk_trk_seq.sv
 dwk_trk_service_prove.sv

@@ -9,6 +9,9 @@ module dwk_trk_seq_chk
     input logic                          clk,
     input logic                          rst_n,
     input logic                          busy,
+    input logic        [            4:0] state,
+    input logic        [LOOP_WORD_W-1:0] word,
+    input logic        [            2:0] run,
     input logic                          pop,
     input logic        [   CYCLES_W-1:0] service_cycles,
     input logic                          taken,
@@ -26,6 +29,7 @@ module dwk_trk_seq_chk
     input logic signed [     SLEW_W-1:0] wr_slew,
     input logic                          wr_gnt,
     input logic                          ram_req,
+    input logic                          ram_gnt,
     input logic                          ram_write,
     input logic        [LOOP_WORD_W-1:0] ram_word,
     input logic                          cordic_start,
@@ -55,6 +59,109 @@ module dwk_trk_seq_chk
   a_service_count :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> 32'(service_cycles) == elapsed)
   else $error("update cycle count %0d, counted %0d", service_cycles, elapsed);
+
+  // Steps and their limits, as the service proof takes them. A step is a
+  // state with its RAM word and correlator run. States in declaration order:
+  // IDLE, DECIDE, COPY, START_WORDS, TAKE, STATUS, MODE, LAST_SEQ, CHECK,
+  // PAIR_I, PAIR_Q, RUN, CARRIER, CODE, STATUS_LAST, TORN, LOAD, FILTER_WAIT,
+  // FILTER_SUM, FILTER_WORDS, JUMP, PENDING, STORE
+  localparam int AT_START_WORDS = 1 + 2 * (int'(W_LAST_STATE) + 1);
+  localparam int AT_CHECK = AT_START_WORDS + 1 + 1 + 2 + 2 + 2;
+  localparam int RUN_STEPS = 2 + 2 + 87;
+  localparam int AT_CARRIER = AT_CHECK + 5 + 6 * RUN_STEPS;
+  localparam int AT_LOAD = AT_CARRIER + 2 + 2 + 2 + 89;
+  localparam int AT_FILTER = AT_LOAD + 2 * (int'(W_LAST_STATE) - int'(W_PLL1) + 1);
+  localparam int AT_PENDING = AT_FILTER + 36 + 1 + 33 + 97;
+  localparam int AT_STORE = AT_PENDING + 1;
+
+  function automatic int step_limit(input logic [4:0] step_state);
+    case (step_state)
+      5'd0:                           return 0;
+      5'd1, 5'd3, 5'd4, 5'd18, 5'd21: return 1;
+      5'd8:                           return 5;
+      5'd11:                          return 87;
+      5'd15:                          return 89;
+      5'd17:                          return 36;
+      5'd19:                          return 33;
+      5'd20:                          return 97;
+      default:                        return 2;
+    endcase
+  endfunction
+
+  function automatic int ahead_of(input logic [4:0] step_state, input int step_word,
+                                  input int step_run);
+    case (step_state)
+      5'd2:    return 1 + 2 * step_word;
+      5'd3:    return AT_START_WORDS;
+      5'd4:    return AT_START_WORDS + 1;
+      5'd5:    return AT_START_WORDS + 2;
+      5'd6:    return AT_START_WORDS + 4;
+      5'd7:    return AT_START_WORDS + 6;
+      5'd8:    return AT_CHECK;
+      5'd9:    return AT_CHECK + 5 + step_run * RUN_STEPS;
+      5'd10:   return AT_CHECK + 5 + step_run * RUN_STEPS + 2;
+      5'd11:   return AT_CHECK + 5 + step_run * RUN_STEPS + 4;
+      5'd12:   return AT_CARRIER;
+      5'd13:   return AT_CARRIER + 2;
+      5'd14:   return AT_CARRIER + 4;
+      5'd15:   return AT_CARRIER + 6;
+      5'd16:   return AT_LOAD + 2 * (int'(W_LAST_STATE) - step_word);
+      5'd17:   return AT_FILTER;
+      5'd18:   return AT_FILTER + 36;
+      5'd19:   return AT_FILTER + 37;
+      5'd20:   return AT_FILTER + 70;
+      5'd21:   return AT_PENDING;
+      5'd22:   return AT_STORE + 2 * (step_word - int'(W_CF_LO));
+      default: return 0;
+    endcase
+  endfunction
+
+  // The proof lets the band hold a dump read or a loop RAM word back for one
+  // cycle at a time and grants the pending words at once, as the design
+  // does. The unit testbench holds grants back longer, so every cycle that a
+  // request waits for its grant is counted apart and added to the limits.
+  logic [4:0] last_state;
+  logic [LOOP_WORD_W-1:0] last_word;
+  logic [2:0] last_run;
+  logic step_changed;
+  logic grant_held;
+  int unsigned stay;
+  int unsigned stay_count;
+  int unsigned step_held;
+  int unsigned step_held_count;
+  int unsigned held;
+  int unsigned budget_limit;
+
+  assign step_changed = state != last_state || word != last_word || run != last_run;
+  assign grant_held = rd_req && !rd_gnt || ram_req && !ram_gnt || wr_req && !wr_gnt;
+  assign stay = step_changed ? 0 : stay_count;
+  assign step_held = step_changed ? 0 : step_held_count;
+  assign budget_limit = ahead_of(state, int'(word), int'(run)) + stay + held;
+
+  always_ff @(posedge clk) begin
+    last_state <= state;
+    last_word  <= word;
+    last_run   <= run;
+    if (!rst_n) begin
+      stay_count      <= 0;
+      step_held_count <= 0;
+      held            <= 0;
+    end else begin
+      stay_count      <= stay + 1;
+      step_held_count <= step_held + 32'(grant_held);
+      held            <= pop ? 0 : held + 32'(grant_held);
+    end
+  end
+
+  a_step_stay :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> stay < step_limit(
+      state
+  ) + step_held)
+  else $error("state %0d word %0d run %0d held for %0d cycles", state, word, run, stay + 1);
+
+  a_step_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> 32'(service_cycles) <= budget_limit)
+  else $error("update at %0d cycles in state %0d word %0d", service_cycles, state, word);
 
   a_pop_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !busy)
