@@ -39,12 +39,21 @@ bind dwk_code_window dwk_code_window_chk #(
 );
 
 bind dwk_code_gen dwk_code_gen_chk u_gen_chk (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .load   (load),
-    .advance(advance),
-    .length (length),
-    .index  (index)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .load     (load),
+    .advance  (advance),
+    .stages   (stages),
+    .length   (length),
+    .taps1    (taps1),
+    .init1    (init1),
+    .taps2    (taps2),
+    .init2    (init2),
+    .register1(register1),
+    .register2(register2),
+    .chip     (chip),
+    .last     (last),
+    .index    (index)
 );
 
 bind dwk_code_mem dwk_code_mem_chk u_mem_chk (
