@@ -121,13 +121,15 @@ formal:
 # Mutants
 # ==============================================================================
 
-# Simulated rows in parallel. The proofs of the equivalent rows take longer
-# than the CI budget allows, so they run beside formal, in mutant-proofs.
+# Every row in parallel: the simulated rows against their tests and the
+# equivalent rows by their proofs, each proof on its share of the cores
 mutants: mutant-files
 	@$(call need,python3)
 	@$(call need,verilator)
-	python3 $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) run --proofs skip --jobs $(JOBS)
+	@$(call need,eqy)
+	python3 $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) run --jobs $(JOBS)
 
+# The equivalent rows alone
 mutant-proofs: mutant-files
 	@$(call need,python3)
 	@$(call need,eqy)

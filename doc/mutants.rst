@@ -27,22 +27,21 @@ row is found by its old text, so edits elsewhere in a file do not move it.
 A survivor is closed in ``dv/mutants_resolved.tsv`` by a new test, by an
 equivalence proof with eqy (``formal/mutants/``) or by a waiver with its
 reason. At most two rows may be waived. Each proof is run at the smallest
-parameter set that still contains the changed line.
+parameter set that still contains the changed line, on the mutated module
+alone. The instances below that module become ports of the proof, so their
+inputs are compared and their outputs are free in both designs. A proof reads
+the original from the design's file list ``rtl/dwk.f`` and the mutant from a
+copy of that list with the mutated file in its place, so it follows a module
+that moves or changes around the mutated line.
 
 2. Runs
 =======
 
-Two targets run the table, as listed below. ``make mutants`` is part of CI.
-The proofs take longer than the CI budget allows, so they run in their own
-target beside ``make formal``. ``make mutants`` lists the proved rows on a
-line of their own and counts them neither as passed nor as failed.
-
-=====================  =======================================================
-Target                 Rows run
-=====================  =======================================================
-make mutants           Every simulated row, in parallel, and the waived rows
-make mutant-proofs     Every row closed by an equivalence proof
-=====================  =======================================================
+``make mutants`` is part of CI and runs every row of the table in
+parallel, the simulated rows against their tests and the equivalent rows by
+their proofs. A proof gets the cores divided by the number of jobs for its
+partitions, and a proof that runs past the time-out of a row fails like a
+test. ``make mutant-proofs`` runs the equivalent rows alone.
 
 3. Mutants
 ==========
@@ -53,7 +52,8 @@ left the table when timing work removed their lines, and M31, M32, M33 and
 M36 were drawn in their place. Rows M34 to M45 were drawn for the
 decimator, the histograms, the acquisition engine and the code SRAM when
 their tests first passed, and M45 replaced M35 when pipelining removed its
-line.
+line. M46 was drawn for the time unit, which held one datapath row less than
+the share of Section 5 of the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +94,7 @@ line.
      - control
      - ``slew_down <= 1'b0;``
      - ``slew_down <= 1'b1;``
-     - proof ``M05.eqy``
+     - waived
    * - M08
      - code
      - control
@@ -305,6 +305,12 @@ line.
      - ``if (offset == HIST_COUNT + 12'(HIST_BAND_STRIDE * b + 4 * k)) begin``
      - ``if (offset == HIST_COUNT - 12'(HIST_BAND_STRIDE * b + 4 * k)) begin``
      - test ``fe``
+   * - M46
+     - tm
+     - data
+     - ``merge = (stored & ~mask) | (regs.wdata & mask);``
+     - ``merge = (stored & mask) | (regs.wdata & mask);``
+     - test ``tm``
 
 4. Survivors
 ============
@@ -326,10 +332,16 @@ compared as the register unit takes it, that is, only with an acknowledge.
      - The scan counter wraps at the last channel, so the spare slots of the
        power-of-two operand arrays are never read.
    * - M05
-     - proof ``formal/mutants/M05.eqy``
-     - Until the first start or slot take the remainder and the step are zero,
-       and a retarding zero step adds its complement plus one, which leaves the
-       sum unchanged.
+     - waiver
+     - The direction only acts through the step, and the step and the
+       remainder stay zero until the first start or slot take, both of which
+       set the direction. A retarding zero step adds the complement of zero
+       plus one, which flips only the carry out of the code sum, and the
+       registered direction flips it back. The row was closed by an
+       equivalence proof outside CI until the proofs joined ``make mutants``.
+       That proof ran for over 20 minutes without an answer, because the
+       halves of the code sum are compared through inputs that change between
+       the sum and its use, so the row is waived.
    * - M08
      - proof ``formal/mutants/M08.eqy``
      - The changed bit lies above bit 2 of the sum, the only bit that is kept,

@@ -19,7 +19,8 @@ not build, a generator failure and a wall-clock time-out are no kill.
 
 A survivor is resolved in a second table, without touching its row: by a new
 test that kills it, by an equivalence proof (an eqy file that reads the
-original from rtl/ and the mutant from mutant/ of the copy) or, for at most
+design from rtl/dwk.f and the mutant from mutant/rtl.f, the same list with the
+mutated file taken from mutant/ of the copy) or, for at most
 two rows, by a waiver. A row passes when it is killed or proved equivalent.
 
 The proofs take longer than the simulations, so --proofs selects the rows:
@@ -39,6 +40,7 @@ from concurrent.futures import ThreadPoolExecutor
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 TREE = ("rtl", "dv", "formal", "tools", "include", "Makefile")
 MAX_WAIVED = 2
+DESIGN_LIST = "rtl/dwk.f"
 
 # Fixed operator list: (kind, pattern, replacement), tried in this order
 OPERATORS = [
@@ -224,6 +226,27 @@ def copy_tree(root, folder):
             shutil.copy(source, folder)
 
 
+def expand_list(folder, listing):
+    """Files of a file list, nested lists opened, paths from the tree's root."""
+    names = []
+    with open(os.path.join(folder, listing)) as handle:
+        for text in handle:
+            text = text.split("//")[0].strip()
+            if text.startswith("-f "):
+                names += expand_list(folder, text[3:].strip())
+            elif text and not text.startswith(("-", "+")):
+                names.append(text)
+    return names
+
+
+def mutant_list(folder, path):
+    """The design's file list with the mutated file taken from mutant/."""
+    names = expand_list(folder, DESIGN_LIST)
+    if path not in names:
+        sys.exit(f"{path} is not in {DESIGN_LIST}")
+    return [f"mutant/{name}" if name == path else name for name in names]
+
+
 def run_test(folder, test, log_name, timeout):
     """Runs one test of the list in the copy: None when it passes, else the reason."""
     command = [sys.executable, "dv/run_tests.py", "--list", "dv/tests.list",
@@ -277,6 +300,9 @@ def run_one(row, resolution, baselines, root, timeout, threads=1):
         os.makedirs(os.path.dirname(target), exist_ok=True)
     with open(target, "w") as handle:
         handle.writelines(lines)
+    if kind == "equivalent":
+        with open(os.path.join(folder, "mutant", "rtl.f"), "w") as handle:
+            handle.writelines(f"{name}\n" for name in mutant_list(folder, row["file"]))
 
     if kind == "test":
         build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
@@ -348,7 +374,7 @@ def run(args):
     passed = failed = waived = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         # A proof solves its partitions in parallel on its share of the cores
-        threads = max(1, (os.cpu_count() or 1) // min(jobs, len(rows)))
+        threads = args.threads or max(1, (os.cpu_count() or 1) // min(jobs, len(rows)))
         outcomes = pool.map(lambda row: run_one(row, resolutions.get(row["id"]), baselines, root,
                                                 args.timeout, threads), rows)
         for row, outcome in zip(rows, outcomes):
@@ -390,6 +416,8 @@ def main():
     running.add_argument("--jobs", type=int, default=os.cpu_count())
     running.add_argument("--only", nargs="*")
     running.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per run")
+    running.add_argument("--threads", type=int, default=0,
+                         help="solver processes of one proof, by default the cores over the jobs")
     running.add_argument("--proofs", choices=("all", "only", "skip"), default="all",
                          help="run the proved rows with the others, alone, or not at all")
     args = parser.parse_args()

@@ -3,17 +3,24 @@
 # ==============================================================================
 
 # The fault sets a bit of the sum above the one kept, so the cones of the
-# matched registers and ports are compared as they stand.
+# matched registers and ports are compared as they stand. The window and tap
+# instances become ports, so only the channel unit's own logic is compared,
+# and every cone goes into one partition.
 
 [gold]
-read_slang rtl/dwk_pkg.sv rtl/code/dwk_code_gen.sv rtl/code/dwk_code_window.sv rtl/code/dwk_code_tap.sv rtl/code/dwk_code_chan.sv --top dwk_code_chan
+read_slang -f rtl/dwk.f --top dwk_code_chan --blackboxed-module dwk_code_window --blackboxed-module dwk_code_tap
+expose -evert t:dwk_code_window t:dwk_code_tap
 prep -flatten -top dwk_code_chan
 memory_map
 
 [gate]
-read_slang rtl/dwk_pkg.sv rtl/code/dwk_code_gen.sv rtl/code/dwk_code_window.sv rtl/code/dwk_code_tap.sv mutant/rtl/code/dwk_code_chan.sv --top dwk_code_chan
+read_slang -f mutant/rtl.f --top dwk_code_chan --blackboxed-module dwk_code_window --blackboxed-module dwk_code_tap
+expose -evert t:dwk_code_window t:dwk_code_tap
 prep -flatten -top dwk_code_chan
 memory_map
+
+[partition *]
+merge *
 
 [strategy sat]
 use sat

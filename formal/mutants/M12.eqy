@@ -8,16 +8,19 @@
 # acknowledge and the data source flag are left unmatched, so their partition
 # carries the fact that the flag only differs while no acknowledge is given.
 # The interface nets of the wrapper only copy ports, so they are left
-# unmatched, and the unmasked read data with them.
+# unmatched, and the unmasked read data with them. The channel instance
+# becomes ports, so only the band logic is compared, in one partition.
 
 [gold]
-read_slang rtl/dwk_pkg.sv rtl/if/dwk_time_if.sv rtl/if/dwk_chan_if.sv rtl/if/dwk_commit_if.sv rtl/if/dwk_loop_if.sv rtl/if/dwk_latch_if.sv rtl/if/dwk_bus_if.sv rtl/corr/dwk_corr_wipe.sv rtl/corr/dwk_corr_acc.sv rtl/corr/dwk_corr_chan.sv rtl/corr/dwk_corr.sv formal/mutants/dwk_corr_flat.sv --top dwk_corr_flat -G NUM_CHANNELS=1
+read_slang -f rtl/dwk.f formal/mutants/dwk_corr_flat.sv --top dwk_corr_flat -G NUM_CHANNELS=1 --blackboxed-module dwk_corr_chan
+expose -evert t:dwk_corr_chan
 prep -flatten -top dwk_corr_flat
 memory_map
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w dwk_corr_flat
 
 [gate]
-read_slang rtl/dwk_pkg.sv rtl/if/dwk_time_if.sv rtl/if/dwk_chan_if.sv rtl/if/dwk_commit_if.sv rtl/if/dwk_loop_if.sv rtl/if/dwk_latch_if.sv rtl/if/dwk_bus_if.sv rtl/corr/dwk_corr_wipe.sv rtl/corr/dwk_corr_acc.sv rtl/corr/dwk_corr_chan.sv mutant/rtl/corr/dwk_corr.sv formal/mutants/dwk_corr_flat.sv --top dwk_corr_flat -G NUM_CHANNELS=1
+read_slang -f mutant/rtl.f formal/mutants/dwk_corr_flat.sv --top dwk_corr_flat -G NUM_CHANNELS=1 --blackboxed-module dwk_corr_chan
+expose -evert t:dwk_corr_chan
 prep -flatten -top dwk_corr_flat
 memory_map
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w dwk_corr_flat
@@ -32,6 +35,9 @@ gold-nomatch loops.*
 gold-nomatch latch.*
 gold-nomatch regs.*
 
+[partition *]
+merge *
+
 [strategy sat]
 use sat
 depth 1
@@ -40,3 +46,4 @@ depth 1
 use sby
 xprop off
 engine abc pdr
+
