@@ -46,8 +46,8 @@ says plainly that it is not yet tested. Test names are those of
        overrun keeps the commit and takes the newer dump.
      - ``top_commits`` and ``regs_d`` (limits), ``trk_d`` (an overrun with a
        commit queued, a torn read), ``make formal`` (queue order of the
-       loops). The per-update cycle bound is asserted in every simulation,
-       not proved.
+       loops, and ``service``, which proves a request served within 1,000
+       cycles at one channel).
    * - DR-3
      - high
      - A commit with a late start is rejected but never ends, so the band's

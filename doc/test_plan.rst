@@ -89,7 +89,7 @@ The features and the tests that cover them are listed below.
    * - Loops, lock detectors, bump-jump, overrun
      - ``trk_d``, ``trk_s``, ``trk_d_long``, ``top_single_channel``,
        ``top_side_peak``, ``top_lock``, ``top_leo_pos``, ``top_leo_neg``,
-       ``make formal`` (``queue``, ``service``)
+       ``make formal`` (``queue``, ``latency``, ``service``)
    * - Loop filter scale at the corners of the bandwidth range, BPSK pull-in
        with a 10 Hz DLL
      - ``trk_corners_d``, ``trk_corners_s``, ``top_bpsk_pull_in``
@@ -166,6 +166,92 @@ A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the
 first of two non-blocking writes from a task in one time step, where the
 language makes the last one take effect.
+
+4. Proofs
+=========
+
+``make formal`` runs every ``.sby`` file under ``formal/`` and fails on any
+proof that fails, times out or ends undecided. A property that a proof shows
+is also written as a concurrent assertion in the bound checker of its unit,
+which runs in every test of that unit. The proofs, their method and the
+assertions that repeat them are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 22 26
+
+   * - Proof
+     - Property
+     - Method
+     - Assertions
+   * - ``code/gen_10``, ``code/gen_14``
+     - Each generator matches two plain shift registers, every legal tap,
+       initial state and length
+     - k-induction of depth 3, unbounded, and BMC to 100 cycles at 14 stages
+     - ``dwk_code_gen_chk`` (``a_reference_*``, ``a_reload``)
+   * - ``code/sram``
+     - Code SRAM grants in priority order, the locked scrub pair, array
+       writes
+     - k-induction of depth 6
+     - ``dwk_code_sram_chk``
+   * - ``fe/fe_count``
+     - The 64-bit sample count steps once a tick and wraps
+     - k-induction of depth 6
+     - ``dwk_fe_chk`` (``a_count_*``, ``a_phase_on_tick``)
+   * - ``corr/acc_limit``
+     - No accumulator overflow over 20 ms at full scale
+     - k-induction of depth 2
+     - ``dwk_corr_acc_chk``
+   * - ``corr/latch_atomic``
+     - One capture strobe latches every channel
+     - k-induction of depth 3
+     - ``dwk_corr_chk`` (``a_latch_*``)
+   * - ``trk/queue``
+     - Loop requests leave in arrival order, each at most behind every
+       other channel
+     - k-induction of depth 4
+     - ``dwk_trk_chk`` (``a_pop_*``, ``a_wait_bound``)
+   * - ``trk/latency``
+     - CORDIC busy 83 cycles and divider 85 after a start, done in the next
+       cycle, a product seven cycles after it enters
+     - PDR, unbounded
+     - ``dwk_trk_path_chk`` (``a_cordic_*``, ``a_divider_busy``,
+       ``a_divider_done``, ``a_product_*``)
+   * - ``trk/service``
+     - A loop request is served to the end of its service within 1,000
+       cycles of its arrival, at one channel and from any reachable state
+     - k-induction of depth 16
+     - ``dwk_trk_chk`` (``a_served_time``), ``dwk_trk_seq_chk``
+       (``a_step_stay``, ``a_step_budget``)
+
+The service proof runs the queue, the sequence and the loop datapath of
+``dwk_trk`` as they are, with the CORDIC, divider and multiplier replaced by
+models of the timing that ``latency`` proves (``formal/trk/*_abstract.sv``).
+The loop data that only steer branches (sequence numbers, magnitudes and the
+lock and bump-jump unit) are cut to free values, so every branch is taken
+either way. The band grants a dump read or a loop RAM word in the cycle
+after a refusal and the pending words at once, as the design does. The one
+assertion holds the bound together with the lemmas that make it inductive:
+every step of the sequence ends within its limit, the cycles of a service
+stay within the sum of the limits of the steps before the current one, and
+the CORDIC and divider counts bound the waits on them. The sum over the
+longest path is 941 cycles. At 24 channels a request waits behind at most
+23 others (``queue``), so the specification's integration of 46,000 cycles
+at the shortest is not reached. That product of the two proofs is not
+itself proved.
+
+Three groups of lemmas have no assertion of their own. The order lemmas of
+``queue`` over the age matrix (transitive order, order matching arrival, one
+head) are checked in simulation through a model of arrival times
+(``a_pop_oldest``). The per-channel capture lemmas of ``latch_atomic``
+(``dwk_corr_chan_latch_props``) have no counterpart in
+``dwk_corr_chan_chk``. The engine-wait lemmas of ``service`` follow from the
+latency assertions and ``a_step_stay``.
+
+The checker assertions count every cycle that a grant is held back beyond
+what the proof allows, because the unit testbench holds grants back longer
+than the band does. ``dwk_trk_chk`` asserts the proved bound per request on
+every channel, against ``SLOTS`` times 1,000 cycles.
 
 5. Mutants
 ==========
