@@ -47,7 +47,7 @@ says plainly that it is not yet tested. Test names are those of
      - ``top_commits`` and ``regs_d`` (limits), ``trk_d`` (an overrun with a
        commit queued, a torn read), ``make formal`` (queue order of the
        loops, and ``service``, which proves a request served within 1,000
-       cycles at one channel).
+       cycles per channel at two channels).
    * - DR-3
      - high
      - A commit with a late start is rejected but never ends, so the band's

@@ -219,7 +219,8 @@ assertions that repeat them are listed below.
        ``a_divider_done``, ``a_product_*``)
    * - ``trk/service``
      - A loop request is served to the end of its service within 1,000
-       cycles of its arrival, at one channel and from any reachable state
+       cycles per channel of its arrival, from any reachable state, at two
+       channels of one band
      - k-induction of depth 16
      - ``dwk_trk_chk`` (``a_served_time``), ``dwk_trk_seq_chk``
        (``a_step_stay``, ``a_step_budget``)
@@ -234,11 +235,12 @@ after a refusal and the pending words at once, as the design does. The one
 assertion holds the bound together with the lemmas that make it inductive:
 every step of the sequence ends within its limit, the cycles of a service
 stay within the sum of the limits of the steps before the current one, and
-the CORDIC and divider counts bound the waits on them. The sum over the
-longest path is 941 cycles. At 24 channels a request waits behind at most
-23 others (``queue``), so the specification's integration of 46,000 cycles
-at the shortest is not reached. That product of the two proofs is not
-itself proved.
+the CORDIC and divider counts bound the waits on them, and a waiting request
+is passed by at most one service of the other channel. The sum of the limits
+over the longest path is 941 cycles. At 24 channels a request waits behind at
+most 23 services (``queue``), which keeps it well within the specification's
+shortest integration of 46,000 cycles, but that step from two channels to 24
+is not proved.
 
 Three groups of lemmas have no assertion of their own. The order lemmas of
 ``queue`` over the age matrix (transitive order, order matching arrival, one

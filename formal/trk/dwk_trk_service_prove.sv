@@ -7,7 +7,7 @@ module dwk_trk_service_prove
   import dwk_trk_pkg::*;
 #(
     parameter int NUM_BANDS    = 1,
-    parameter int NUM_CHANNELS = 1
+    parameter int NUM_CHANNELS = 2
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -30,9 +30,9 @@ module dwk_trk_service_prove
 
   localparam int SLOTS = NUM_BANDS * NUM_CHANNELS;
 
-  // The queue lemmas below hold for one channel only
-  if (SLOTS != 1) begin : g_size_check
-    $error("the service proof runs at one channel");
+  // The queue lemmas below hold for two channels of one band only
+  if (NUM_BANDS != 1 || NUM_CHANNELS != 2) begin : g_size_check
+    $error("the service proof runs at two channels of one band");
   end
 
   // ===========================================================================
@@ -408,17 +408,79 @@ module dwk_trk_service_prove
   // part of the one assertion, so that each one strengthens the others: every
   // step ends within its limit, the cycles of a service stay within its
   // budget and the budget within the limits of the steps ahead, and the
-  // watched request waits at most two cycles for its pop.
+  // watched request waits behind at most one service of the other channel.
+  // ===========================================================================
+  // Wait behind the other channel
+  // ===========================================================================
+  // While the watched request waits, the cycles since its arrival stay within
+  // the cycles of the services that ended, each at most SERVICE_CYCLES, the
+  // idle cycles, and the current service. The other channel is served at
+  // most once before it, either in service at the arrival or queued ahead,
+  // because a later request of the other channel queues behind it.
+  localparam int SERVICE_CYCLES = AT_STORE + 2 * (int'(W_LAST_STATE) - int'(W_CF_LO) + 1);
+
+  logic [1:0] other_slot;
+  logic [1:0] watch_slot;
+  logic other_ahead;
+  logic [1:0] ended;
+  logic [1:0] ended_now;
+  logic [1:0] idle;
+  logic [SERVE_W-1:0] spent;
+  logic busy_before;
+  logic service_end;
+
+  assign watch_slot = watch[0][1] ? 2'd1 : 2'd0;
+  assign other_slot = 2'd1 - watch_slot;
+  assign other_ahead = u_queue.queued[0][other_slot[0]] &&
+      (other_slot == 2'd0 ? u_queue.ahead[0] : !u_queue.ahead[0]);
+  assign service_end = busy_before && !u_seq.busy;
+  assign ended_now = ended + 2'(service_end);
+  assign spent = SERVE_W'(32'(ended_now) * (SERVICE_CYCLES + 1) + 32'(idle));
+
+  always_ff @(posedge clk) begin
+    busy_before <= u_seq.busy;
+    if (!rst_n || watch_arrival) begin
+      ended <= '0;
+      idle  <= '0;
+    end else if (waiting) begin
+      if (service_end && ended != '1) begin
+        ended <= ended + 1'b1;
+      end
+      if (!u_seq.busy && idle != '1) begin
+        idle <= idle + 1'b1;
+      end
+    end
+  end
+
+  logic queue_lemmas;
+  logic [1:0] head_slot;
+
+  assign head_slot = u_queue.head_select[0][1] ? 2'd1 : 2'd0;
+
+  always_comb begin
+    queue_lemmas = waiting == |(u_queue.queued & watch);
+    queue_lemmas &= !u_queue.head_valid || (u_queue.head_select == 2'b01 || u_queue.head_select == 2'b10) &&
+        (u_queue.head_select & ~u_queue.queued) == '0;
+    queue_lemmas &= !u_queue.head_valid || !(&u_queue.queued) ||
+        head_slot == (u_queue.ahead[0] ? 2'd0 : 2'd1);
+    queue_lemmas &= !u_seq.busy || !u_queue.queued[0][channel[0]];
+    queue_lemmas &= !u_seq.busy || channel <= CHANNEL_W'(1);
+    if (waiting) begin
+      queue_lemmas &= 32'(elapsed) <= 32'(spent) + (u_seq.busy ? 32'(u_seq.service_cycles) + 1 : 0) + 1;
+      queue_lemmas &= 32'(ended_now) + 32'(u_seq.busy) + 32'(other_ahead) <= 1;
+      queue_lemmas &= 32'(idle) <= 32'(ended_now) + 2;
+      queue_lemmas &= !u_seq.busy || !watch_served;
+      queue_lemmas &= u_seq.busy || u_queue.head_valid || idle == '0 && 32'(elapsed) <= 1;
+    end
+  end
+
   logic lemmas;
 
-  assign lemmas = engine_waits && (!u_seq.busy || stay < stay_limit && step_legal &&
+  assign lemmas = engine_waits && queue_lemmas && (!u_seq.busy || stay < stay_limit && step_legal &&
       32'(u_seq.service_cycles) <= 32'(budget) + 32'(stay) &&
       32'(budget) <= ahead_of(
       u_seq.state, int'(u_seq.word), int'(u_seq.run)
-  )) && (waiting == |(u_queue.queued & watch)) &&
-      (!waiting || !u_seq.busy && 32'(elapsed) <= (u_queue.head_valid ? 2 : 1)) &&
-      (!u_queue.head_valid || u_queue.head_select == u_queue.queued) &&
-      (!watch_served || 32'(elapsed) <= 32'(u_seq.service_cycles) + 3);
+  )) && (!watch_served || 32'(elapsed) <= 32'(u_seq.service_cycles) + SERVICE_CYCLES + 6);
 
   always_comb begin
     if (rst_n) begin
