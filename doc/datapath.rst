@@ -266,39 +266,55 @@ BOC(6,1) with opposite signs.
 5.1 Carrier Wipe-off
 --------------------
 
-The carrier table is addressed by ``k = theta >> 26`` (64 entries):
+The carrier table is addressed by the top ten bits of the phase,
+``k = theta >> 22`` (1,024 entries), and holds the rounded cosine and sine of
+amplitude 384 at the bin centres:
 
-``COS[k] = floor(6 * cos(2 * pi * (k + 0.5) / 64) + 0.5)``,
-``SIN[k] = floor(6 * sin(2 * pi * (k + 0.5) / 64) + 0.5)``.
+``COS[k] = floor(384 * cos(2 * pi * (k + 0.5) / 1024) + 0.5)``,
+``SIN[k] = floor(384 * sin(2 * pi * (k + 0.5) / 1024) + 0.5)``.
 
-The entries of the first quadrant are listed below. The other quadrants follow
-from the formula.
+No entry is a rounding tie, so for ``k`` from 0 to 255 the table obeys
+``SIN[k] = COS[255 - k]``, ``COS[k + 256] = -SIN[k]`` and
+``SIN[k + 256] = COS[k]``, and the second half is the negated first half. A
+few entries are listed below as check values.
 
-=====  ================================================
-k      0  1  2  3  4  5  6  7  8  9 10 11 12 13 14 15
-COS    6  6  6  6  5  5  5  4  4  4  3  3  2  1  1  0
-SIN    0  1  1  2  3  3  4  4  4  5  5  5  6  6  6  6
-=====  ================================================
+=====  ====  ====  ====  ====  ====  ====  ====
+k      0     1     2     127   128   255   256
+COS    384   384   384   272   271   1     -1
+SIN    1     4     6     271   272   384   384
+=====  ====  ====  ====  ====  ====  ====  ====
 
 With the sample ``(sI, sQ)`` the wiped-off sample is
 
 ``xI = sI * COS[k] + sQ * SIN[k]``, ``xQ = sQ * COS[k] - sI * SIN[k]``.
 
-``|xI|`` and ``|xQ|`` are at most 135 (``k = 9``, where ``|COS| + |SIN| = 9``).
+``|COS[k]| + |SIN[k]|`` is at most 543, so ``|xI|`` and ``|xQ|`` are at most
+8,145.
+
+The angle of ``(COS[k], SIN[k])`` lies within 7.5 x 10^-4 cycle of every
+phase of bin ``k``. At a constant carrier phase the wipe-off therefore turns
+every tap by at most that angle against an exact wipe-off with the NCO phase,
+which is below the specification's 1/1024 cycle (``make wipe-study``, which
+also runs the bit-true channel at zero Doppler against an exact wipe-off).
 
 5.2 Accumulation
 ----------------
 
 Each of the six taps (pilot VE, E, P, L, VL and data P) has an I and a Q
-accumulator of 32 bits:
+accumulator of 38 bits:
 
-``ACC_I = sat_32(ACC_I + xI * r)``, ``ACC_Q = sat_32(ACC_Q + xQ * r)``.
+``ACC_I = sat_38(ACC_I + xI * r)``, ``ACC_Q = sat_38(ACC_Q + xQ * r)``.
 
-A full-scale product is at most 3,240, and the longest integration the commit
-check admits is 613,832 samples, so an accumulator reaches at most
-1,988,815,680, below 2^31. Saturation can only occur when a retarding slew
+A full-scale product is at most 195,480, and the longest integration the
+commit check admits is 613,832 samples, so an accumulator reaches at most
+119,991,879,360, below 2^37. Saturation can only occur when a retarding slew
 lengthens an integration. It then holds the limit, never wraps, and sets the
 SAT flag of the dump.
+
+The dump word of an accumulator is ``ACC >>> 6``, which fits 32 bits. The
+shift divides the table amplitude of 384 by 64, so a dump word has the scale
+of a correlation with a carrier of amplitude 6. The floor moves a dump word by
+less than one unit.
 
 5.3 Integration and Dumps
 -------------------------
@@ -310,7 +326,7 @@ boundary ``b`` of an integration is the sample of its ``K``-th reference
 epoch. That sample is the first of the next integration. At ``b``:
 
 1. the accumulators, holding samples up to ``b - 1``, are copied to the dump
-   registers with the status word, and cleared;
+   registers as dump words (Section 5.2) with the status word, and cleared;
 2. a commit waiting for this channel is applied (see the interface
    specification);
 3. the pending set becomes active (Section 3.4) and a waiting slew is moved
@@ -320,6 +336,31 @@ epoch. That sample is the first of the next integration. At ``b``:
 
 The dump holds ``DUMP_T = b``, and ``DUMP_CARRIER`` and ``DUMP_CODE``, the
 values of ``Fp`` and ``Cp`` that became active at ``b``.
+
+5.4 Correlator Pipeline
+-----------------------
+
+A channel processes a sample in the stages listed below, counted in clock
+cycles from the tick that brings the sample (cycle 0). Ticks are at least
+three cycles apart, so the stages of successive samples never meet on one
+register.
+
+=====  ==================================================================
+Cycle  Stage
+=====  ==================================================================
+1      Table read at the sample's carrier phase
+2      Wipe-off, ``xI`` and ``xQ`` registered
+3-5    Products ``x * r`` of step 0, 1 and 2 registered (taps VE and E,
+       P and L, VL and data P)
+4-6    Accumulator adds of step 0, 1 and 2 with saturation
+=====  ==================================================================
+
+The dump copy of a boundary ``b`` takes place in cycle 3 after the tick of
+``b``, where it can meet the last add of sample ``b - 1`` and then takes its
+result.
+The accumulators clear in cycle 4 as sample ``b`` adds its first step.
+DUMP_READY and the loops' request follow the copy by one cycle, well within
+the 16 cycles that the interface specification allows.
 
 6. Tracking Loops
 =================
