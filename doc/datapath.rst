@@ -293,9 +293,10 @@ With the sample ``(sI, sQ)`` the wiped-off sample is
 
 The angle of ``(COS[k], SIN[k])`` lies within 7.5 x 10^-4 cycle of every
 phase of bin ``k``. At a constant carrier phase the wipe-off therefore turns
-every tap by at most that angle against an exact wipe-off with the NCO phase,
-which is below the specification's 1/1024 cycle (``make wipe-study``, which
-also runs the bit-true channel at zero Doppler against an exact wipe-off).
+every tap by at most that angle against an exact wipe-off with the NCO phase
+(``make wipe-study``, which also runs the bit-true channel at zero Doppler
+against an exact wipe-off). The wipe-off is given 1/1024 cycle, a quarter of
+the specification's 1/256 cycle for the carrier phase.
 
 5.2 Accumulation
 ----------------
@@ -305,9 +306,11 @@ accumulator of 38 bits:
 
 ``ACC_I = sat_38(ACC_I + xI * r)``, ``ACC_Q = sat_38(ACC_Q + xQ * r)``.
 
-A full-scale product is at most 195,480, and the longest integration the
-commit check admits is 613,832 samples, so an accumulator reaches at most
-119,991,879,360, below 2^37. Saturation can only occur when a retarding slew
+A full-scale product is at most 195,480. The commit check admits
+``K * L`` chips of at most 613,832 samples at ``BASE_RATE``, and the code rate
+can sit at its lower clamp of ``127 / 128 * BASE_RATE`` without a slew, so an
+integration lasts at most 618,666 samples. An accumulator then reaches at most
+120,936,829,680, below 2^37. Saturation can only occur when a retarding slew
 lengthens an integration. It then holds the limit, never wraps, and sets the
 SAT flag of the dump.
 
@@ -350,17 +353,26 @@ Cycle  Stage
 =====  ==================================================================
 1      Table read at the sample's carrier phase
 2      Wipe-off, ``xI`` and ``xQ`` registered
+2-4    Tap replicas of the sample, from its code state and the weights
+       and spacing in force at its tick, registered for cycles 3 to 5
 3-5    Products ``x * r`` of step 0, 1 and 2 registered (taps VE and E,
        P and L, VL and data P)
 4-6    Accumulator adds of step 0, 1 and 2 with saturation
 =====  ==================================================================
 
-The dump copy of a boundary ``b`` takes place in cycle 3 after the tick of
-``b``, where it can meet the last add of sample ``b - 1`` and then takes its
-result.
-The accumulators clear in cycle 4 as sample ``b`` adds its first step.
-DUMP_READY and the loops' request follow the copy by one cycle, well within
-the 16 cycles that the interface specification allows.
+A commit applied at a boundary ``b`` first reaches the replicas of sample
+``b``, so the products of sample ``b - 1`` that are formed after the tick of
+``b`` still use the replicas of ``b - 1``.
+
+The dump of a boundary ``b`` is copied in cycle 3 after the tick of ``b``.
+The copy can meet the last add of sample ``b - 1``, and then takes its result
+and its saturation. The fields that a commit at ``b`` can change are taken
+before it: K, REF_DATA and LAST in cycle 1 and SLEW in cycle 2.
+DUMP_CARRIER and DUMP_CODE are the active words, which change only at a
+boundary or a start. The accumulators and SAT clear in cycle 4 as sample
+``b`` adds its first step. DUMP_READY and the loops' request follow the copy
+by one cycle, well within the 16 cycles that the interface specification
+allows.
 
 6. Tracking Loops
 =================

@@ -172,3 +172,63 @@ was settled in the specification.
        is at most 2L.
      - ``acq_directed`` (a signal halfway between hypotheses 2L - 1 and 0,
        BOC and BPSK), ``acq_queue`` (a count above 2L refused)
+
+3. Findings of the Datapath Review
+==================================
+
+The finer carrier table, the 38-bit accumulators and the correlator pipeline
+of the datapath specification (Sections 5.1 to 5.4) were reviewed in the
+same way before their RTL was written. The findings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DP-1
+     - medium
+     - The pipeline leaves open where the replicas of steps 1 and 2 come
+       from. Formed from live channel state after the tick of a boundary,
+       they would use the weights of a commit applied there, and an update
+       of data W0 from 1 to 7 would add 48,870 too much to DP_I.
+     - The replicas of a sample are registered from its code state and the
+       weights and spacing in force at its tick, and a commit first reaches
+       the replicas of the boundary sample.
+     - ``top_commits`` (an update at a boundary changes K, weights, DE and
+       DV, every dump word against the bit-true model, ticks three cycles
+       apart), ``corr``
+   * - DP-2
+     - medium
+     - A copy in cycle 3 that reads live fields takes values after a commit
+       at the boundary, such as K = 1 and REF_DATA for a 20 ms dump.
+     - K, REF_DATA and LAST are taken in cycle 1 and SLEW in cycle 2, before
+       the commit. DUMP_CARRIER and DUMP_CODE are the active words.
+     - ``corr`` (its model takes these fields at the stated cycles under
+       random commits, override and slew writes), ``top_commits``
+   * - DP-3
+     - low
+     - A saturating last add of sample b - 1 in the copy cycle could miss
+       the SAT flag of the dump of b.
+     - The copy takes the saturation of the add it meets, and SAT clears
+       with the accumulators in cycle 4.
+     - Not yet tested directly. ``corr_saturation`` checks SAT in a dump
+       whose accumulators saturate earlier in the integration.
+   * - DP-4
+     - low
+     - At the lower rate clamp an integration at the commit limit lasts
+       618,666 samples, not 613,832, and a proof bounded at 613,832 misses
+       it.
+     - The bound is stated at 618,666 samples (120,936,829,680, below
+       2^37).
+     - ``make formal`` (``formal/corr/acc_limit.sby`` at 618,666 samples)
+   * - DP-5
+     - low
+     - The wipe-off was compared with a limit of 1/1024 cycle that no
+       requirement sets.
+     - 1/1024 cycle is stated as the share of the specification's 1/256
+       cycle given to the wipe-off.
+     - ``make wipe-study``
