@@ -22,22 +22,32 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w dwk_nco_chan
 [match *]
 gold-nomatch slew_down
 gold-nomatch slew_left
+gold-nomatch slew_left_next
+gold-nomatch left_zero
 gold-nomatch slot_take
 gold-nomatch slot_ready
-gold-nomatch boundary_left
 gold-nomatch boundary_down
 gold-nomatch step_hold
+gold-nomatch step_slot
+gold-nomatch step_carried
 gold-nomatch step_boundary
-gold-nomatch step_next
+gold-nomatch held_step
+gold-nomatch boundary_step
+gold-nomatch step_choice
+gold-nomatch down_copy
+gold-nomatch down_choice
+gold-nomatch boundary_taken
 gold-nomatch step
 gold-nomatch left_low
 gold-nomatch left_mid
 gold-nomatch left_high_less
 gold-nomatch left_low_borrow
 gold-nomatch left_mid_borrow
-gold-nomatch step_operand
-gold-nomatch code_partial
-gold-nomatch code_carries
+gold-nomatch choice_left_low
+gold-nomatch choice_left_mid
+gold-nomatch choice_code_low
+gold-nomatch choice_code_high
+gold-nomatch g_choice*
 gold-nomatch code_low
 gold-nomatch code_high
 gold-nomatch advance_down

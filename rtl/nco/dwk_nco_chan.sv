@@ -75,33 +75,56 @@ module dwk_nco_chan
   endfunction
 
   // Step towards the remainder, at most 1/8 chip and never past the rate.
-  // The compare is made in two halves to keep it shallow.
+  // The remainder and the 1/8 chip cap are compared with the room side by
+  // side, and the compare is made in two halves to keep it shallow.
   function automatic logic [STEP_W-1:0] step_limit(input logic [LEFT_W-1:0] left, input logic down,
                                                    input logic [31:0] rate);
-    logic [STEP_W-1:0] cap;
+    logic              capped;
+    logic [STEP_W-1:0] rest;
     logic [      31:0] room;
+    logic              room_wide;
     logic              high_less;
     logic              high_equal;
     logic              low_fits;
-    cap = (|left[LEFT_W-1:STEP_W-1]) ? STEP_MAX : STEP_W'(left[STEP_W-2:0]);
+    logic              fits;
+    capped = |left[LEFT_W-1:STEP_W-1];
+    rest = STEP_W'(left[STEP_W-2:0]);
     room = down ? rate : ~rate;
-    high_less = cap[STEP_W-1:HALF_W] < room[STEP_W-1:HALF_W];
-    high_equal = cap[STEP_W-1:HALF_W] == room[STEP_W-1:HALF_W];
-    low_fits = cap[HALF_W-1:0] <= room[HALF_W-1:0];
-    step_limit = (room[31:STEP_W] != '0 || high_less || high_equal && low_fits) ? cap : room[STEP_W-1:0];
+    room_wide = room[31:STEP_W] != '0;
+    high_less = rest[STEP_W-1:HALF_W] < room[STEP_W-1:HALF_W];
+    high_equal = rest[STEP_W-1:HALF_W] == room[STEP_W-1:HALF_W];
+    low_fits = rest[HALF_W-1:0] <= room[HALF_W-1:0];
+    if (capped) begin
+      fits = room_wide || room[STEP_W-1];
+    end else begin
+      fits = room_wide || high_less || high_equal && low_fits;
+    end
+    if (!fits) begin
+      step_limit = room[STEP_W-1:0];
+    end else if (capped) begin
+      step_limit = STEP_MAX;
+    end else begin
+      step_limit = rest;
+    end
   endfunction
 
   logic                          slew_down;
+  (* keep *)logic        [            1:0] down_copy;
   logic        [     LEFT_W-1:0] slew_left;
   logic        [     SLEW_W-1:0] slot_magnitude;
   logic                          slot_take;
   logic                          slot_free;
   logic                          slot_ready;
-  logic        [     LEFT_W-1:0] boundary_left;
+  logic        [     LEFT_W-1:0] slew_left_next;
+  logic                          left_zero;
+  logic        [     STEP_W-1:0] step_slot;
+  logic        [     STEP_W-1:0] step_carried;
   logic                          boundary_down;
   logic        [     STEP_W-1:0] step_hold;
   logic        [     STEP_W-1:0] step_boundary;
-  logic        [     STEP_W-1:0] step_next;
+  logic        [     STEP_W-1:0] held_step;
+  logic        [     STEP_W-1:0] boundary_step;
+  (* keep *)logic        [            3:0] boundary_taken;
   logic        [     STEP_W-1:0] step;
   logic        [       HALF_W:0] left_low;
   logic        [        MID_W:0] left_mid;
@@ -109,9 +132,6 @@ module dwk_nco_chan
   logic                          left_low_borrow;
   logic                          left_mid_borrow;
   logic        [           32:0] increment;
-  logic        [           31:0] step_operand;
-  logic        [           31:0] code_partial;
-  logic        [           32:0] code_carries;
   logic        [       HALF_W:0] code_low;
   logic        [       HALF_W:0] code_high;
   logic                          advance_live;
@@ -220,7 +240,7 @@ module dwk_nco_chan
   // A start clears the slot before a write of the same cycle is taken.
   // Software writes come first because the register unit has already checked
   // the slot and answered OKAY.
-  assign slot_take = boundary && (slew_left == '0) && slew_pending;
+  assign slot_take = boundary && slot_ready;
   assign slot_free = !slew_pending || start;
 
   // The magnitude is stored with the command, so the take is shallow
@@ -251,52 +271,117 @@ module dwk_nco_chan
 
 
   // Step of the next sample
-  // The step is registered from the remainder and rate that the next edge
-  // leaves, less the tick's own decrement. It is therefore exact in every
-  // cycle but the one after a tick, and neither a tick nor the chip advance
-  // uses it there. The limits with and without a boundary are formed side by
-  // side, so the late boundary only selects between them.
-  assign slot_ready = slew_left == '0 && slew_pending;
-  assign boundary_left = slot_ready ? {slot_magnitude, 24'd0} : slew_left;
+  // The step follows the remainder and rate that the next edge leaves, less
+  // the tick's own decrement. It is therefore exact in every cycle but the
+  // one after a tick, and neither a tick nor the chip advance uses it there.
+  // The limits with and without a boundary are registered side by side, and
+  // the boundary is registered beside them and picks one after the edge, so
+  // the late boundary from the correlator ends at a single register.
+  assign slot_ready = left_zero && slew_pending;
   assign boundary_down = slot_ready ? slew_command[SLEW_W-1] : slew_down;
-  assign step_hold = step_limit(slew_left, slew_down, active_rate);
-  assign step_boundary = step_limit(boundary_left, boundary_down, taken_rate_word);
+  assign step_hold = step_limit(slew_left, down_copy[0], active_rate);
+  assign step_slot = step_limit({slot_magnitude, 24'd0}, slew_command[SLEW_W-1], taken_rate_word);
+  assign step_carried = step_limit(slew_left, down_copy[1], taken_rate_word);
+  assign step_boundary = slot_ready ? step_slot : step_carried;
 
-  // A start leaves no remainder, so its step is zero
+  // A start leaves no remainder, so its step is zero. Each step is registered
+  // with the direction that holds after the edge.
+  logic [1:0][STEP_W-1:0] step_choice;
+  logic [1:0] down_choice;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_choice    <= '0;
+      down_choice    <= '0;
+      boundary_taken <= '0;
+    end else begin
+      step_choice[0] <= start ? '0 : step_hold;
+      down_choice[0] <= !start && slew_down;
+      step_choice[1] <= step_boundary;
+      down_choice[1] <= boundary_down;
+      boundary_taken <= {4{boundary && !start}};
+    end
+  end
+
+  assign held_step = step_choice[0];
+  assign boundary_step = step_choice[1];
+  // One copy of the boundary for each group of selects
+  assign step = boundary_taken[0] ? boundary_step : held_step;
+
+  // Sums with either step
+  // Every sum that takes the step is formed for both registered steps, and
+  // the registered boundary picks one at the end, so no select sits in front
+  // of a carry chain.
+  logic [1:0][HALF_W:0] choice_left_low;
+  logic [1:0][ MID_W:0] choice_left_mid;
+  logic [1:0][HALF_W:0] choice_code_low;
+  logic [1:0][HALF_W:0] choice_code_high;
+
+  // The keep attribute holds each sum whole, so synthesis cannot move the
+  // select back in front of the carry chains to share one adder.
+  for (genvar choice = 0; choice < 2; choice++) begin : g_choice
+    logic [    31:0] step_operand;
+    logic [    31:0] code_partial;
+    logic [    32:0] code_carries;
+    logic            retard;
+    (* keep *)logic [HALF_W:0] left_low_sum;
+    (* keep *)logic [ MID_W:0] left_mid_sum;
+    (* keep *)logic [HALF_W:0] code_low_sum;
+    (* keep *)logic [HALF_W:0] code_high_sum;
+
+    assign left_low_sum = {1'b0, slew_left[HALF_W-1:0]} - {1'b0, step_choice[choice][HALF_W-1:0]};
+    assign left_mid_sum = {1'b0, slew_left[STEP_W-1:HALF_W]}
+                        - {1'b0, step_choice[choice][STEP_W-1:HALF_W]};
+    assign choice_left_low[choice] = left_low_sum;
+    assign choice_left_mid[choice] = left_mid_sum;
+
+    // A retarding step adds its complement plus one, which flips bit 32
+    assign retard = down_choice[choice];
+    assign step_operand = retard ? ~32'(step_choice[choice]) : 32'(step_choice[choice]);
+    assign code_partial = code_frac ^ active_rate ^ step_operand;
+    assign code_carries = {
+      (code_frac & active_rate) | (code_frac & step_operand) | (active_rate & step_operand), 1'b0
+    };
+    assign code_low_sum = {1'b0, code_partial[HALF_W-1:0]} + {1'b0, code_carries[HALF_W-1:0]}
+                        + (HALF_W + 1)'(retard);
+    assign code_high_sum = {1'b0, code_partial[31:HALF_W]} + code_carries[32:HALF_W];
+    assign choice_code_low[choice] = code_low_sum;
+    assign choice_code_high[choice] = code_high_sum;
+  end
+
+  // The remainder is flagged empty as it is written, so the boundary finds
+  // the slot ready from a register
   always_comb begin
+    slew_left_next = slew_left;
     if (start) begin
-      step_next = '0;
-    end else if (boundary) begin
-      step_next = step_boundary;
-    end else begin
-      step_next = step_hold;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      step <= '0;
-    end else begin
-      step <= step_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slew_down <= 1'b0;
-      slew_left <= '0;
-    end else if (start) begin
-      slew_down <= 1'b0;
-      slew_left <= '0;
+      slew_left_next = '0;
     end else if (slot_take) begin
-      slew_down <= slew_command[SLEW_W-1];
-      slew_left <= {slot_magnitude, 24'd0};
+      slew_left_next = {slot_magnitude, 24'd0};
     end else if (tick && live) begin
-      slew_left[HALF_W-1:0] <= left_low[HALF_W-1:0];
-      slew_left[STEP_W-1:HALF_W] <= left_mid[MID_W-1:0] - MID_W'(left_low_borrow);
+      slew_left_next[HALF_W-1:0] = left_low[HALF_W-1:0];
+      slew_left_next[STEP_W-1:HALF_W] = left_mid[MID_W-1:0] - MID_W'(left_low_borrow);
       if (left_mid_borrow) begin
-        slew_left[LEFT_W-1:STEP_W] <= left_high_less;
+        slew_left_next[LEFT_W-1:STEP_W] = left_high_less;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slew_down <= 1'b0;
+      down_copy <= '0;
+      slew_left <= '0;
+      left_zero <= 1'b1;
+    end else begin
+      if (start) begin
+        slew_down <= 1'b0;
+        down_copy <= '0;
+      end else if (slot_take) begin
+        slew_down <= slew_command[SLEW_W-1];
+        down_copy <= {2{slew_command[SLEW_W-1]}};
+      end
+      slew_left <= slew_left_next;
+      left_zero <= slew_left_next == '0;
     end
   end
 
@@ -310,8 +395,8 @@ module dwk_nco_chan
       left_mid       <= '0;
       left_high_less <= '0;
     end else begin
-      left_low       <= {1'b0, slew_left[HALF_W-1:0]} - {1'b0, step[HALF_W-1:0]};
-      left_mid       <= {1'b0, slew_left[STEP_W-1:HALF_W]} - {1'b0, step[STEP_W-1:HALF_W]};
+      left_low       <= choice_left_low[boundary_taken[1]];
+      left_mid       <= choice_left_mid[boundary_taken[1]];
       left_high_less <= slew_left[LEFT_W-1:STEP_W] - 1'b1;
     end
   end
@@ -319,7 +404,7 @@ module dwk_nco_chan
   assign left_low_borrow = left_low[HALF_W];
   assign left_mid_borrow = left_mid[MID_W] || left_low_borrow && left_mid[MID_W-1:0] == '0;
 
-  assign slew_active = slew_left != '0;
+  assign slew_active = !left_zero;
 
   // ===========================================================================
   // Oscillators
@@ -332,23 +417,15 @@ module dwk_nco_chan
   // The fraction, rate and step are settled from the second edge after a
   // tick, so their sum is taken there in carry-save form and two 16-bit
   // halves. The carry out of the next sample comes from these registers, and
-  // the tick only joins the halves. A retarding step adds its complement
-  // plus one, which flips bit 32.
-  assign step_operand = slew_down ? ~32'(step) : 32'(step);
-  assign code_partial = code_frac ^ active_rate ^ step_operand;
-  assign code_carries = {
-    (code_frac & active_rate) | (code_frac & step_operand) | (active_rate & step_operand), 1'b0
-  };
-
+  // the tick only joins the halves.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       code_low     <= '0;
       code_high    <= '0;
       advance_down <= 1'b0;
     end else if (tick_settled) begin
-      code_low     <= {1'b0, code_partial[HALF_W-1:0]} + {1'b0, code_carries[HALF_W-1:0]}
-                    + (HALF_W + 1)'(slew_down);
-      code_high <= {1'b0, code_partial[31:HALF_W]} + code_carries[32:HALF_W];
+      code_low     <= choice_code_low[boundary_taken[2]];
+      code_high    <= choice_code_high[boundary_taken[3]];
       advance_down <= slew_down;
     end
   end
