@@ -355,8 +355,8 @@ Cycle  Stage
 2      Wipe-off, ``xI`` and ``xQ`` registered
 2-4    Tap replicas of the sample, from its code state and the weights
        and spacing in force at its tick, registered for cycles 3 to 5
-3-5    Products ``x * r`` of step 0, 1 and 2 registered (taps VE and E,
-       P and L, VL and data P)
+3-5    Products ``x * r`` of step 0, 1 and 2 (taps VE and E, P and L, VL
+       and data P) and the accumulators they add to, registered
 4-6    Accumulator adds of step 0, 1 and 2 with saturation
 =====  ==================================================================
 
@@ -364,15 +364,17 @@ A commit applied at a boundary ``b`` first reaches the replicas of sample
 ``b``, so the products of sample ``b - 1`` that are formed after the tick of
 ``b`` still use the replicas of ``b - 1``.
 
-The dump of a boundary ``b`` is copied in cycle 3 after the tick of ``b``.
-The copy can meet the last add of sample ``b - 1``, and then takes its result
-and its saturation. The fields that a commit at ``b`` can change are taken
-before it: K, REF_DATA and LAST in cycle 1 and SLEW in cycle 2.
+The dump of a boundary ``b`` is copied in cycle 4 after the tick of ``b``,
+from the accumulators and SAT as the last add of sample ``b - 1`` left them,
+which is in cycle 3 at the latest. The fields that a commit at ``b`` can
+change are taken before it: K, REF_DATA and LAST in cycle 1 and SLEW in
+cycle 2. The boundary time is taken in cycle 3 and reaches DUMP_T one cycle
+ahead of the status word, so a read that meets it still sees SEQ change.
 DUMP_CARRIER and DUMP_CODE are the active words, which change only at a
-boundary or a start. The accumulators and SAT clear in cycle 4 as sample
-``b`` adds its first step. DUMP_READY and the loops' request follow the copy
-by one cycle, well within the 16 cycles that the interface specification
-allows.
+boundary or a start. The accumulators and SAT clear at the end of cycle 4,
+and sample ``b`` adds its first step into the cleared values. DUMP_READY and
+the loops' request follow the copy by one cycle, well within the 16 cycles
+that the interface specification allows.
 
 6. Tracking Loops
 =================

@@ -205,18 +205,20 @@ same way before their RTL was written. The findings are listed below.
      - medium
      - A copy in cycle 3 that reads live fields takes values after a commit
        at the boundary, such as K = 1 and REF_DATA for a 20 ms dump.
-     - K, REF_DATA and LAST are taken in cycle 1 and SLEW in cycle 2, before
-       the commit. DUMP_CARRIER and DUMP_CODE are the active words.
+     - K, REF_DATA and LAST are taken in cycle 1, SLEW in cycle 2 and the
+       boundary time in cycle 3, before the commit and the next tick.
+       DUMP_CARRIER and DUMP_CODE are the active words.
      - ``corr`` (its model takes these fields at the stated cycles under
        random commits, override and slew writes), ``top_commits``
    * - DP-3
      - low
      - A saturating last add of sample b - 1 in the copy cycle could miss
        the SAT flag of the dump of b.
-     - The copy takes the saturation of the add it meets, and SAT clears
-       with the accumulators in cycle 4.
-     - Not yet tested directly. ``corr_saturation`` checks SAT in a dump
-       whose accumulators saturate earlier in the integration.
+     - The copy waits for the last add and reads the accumulators and SAT in
+       cycle 4, before they clear at the end of that cycle.
+     - The checker of ``dwk_corr_chan`` asserts in every test that no add of
+       the previous sample meets the copy. ``corr_saturation`` checks SAT in
+       a dump whose accumulators saturate earlier in the integration.
    * - DP-4
      - low
      - At the lower rate clamp an integration at the commit limit lasts

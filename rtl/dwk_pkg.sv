@@ -43,7 +43,9 @@ package dwk_pkg;
   localparam int SLEW_W = 24;  // 1/256 chip
   localparam int AID_W = 24;
   localparam int AID_SHIFT = 28;
-  localparam int ACC_W = 32;
+  localparam int ACC_W = 38;
+  localparam int DUMP_LSB = 6;  // dump word is ACC >>> 6
+  localparam int CARRIER_INDEX_W = 10;
   localparam int SEQ_W = 16;
   localparam int REPLICA_W = 6;  // |r| <= 24
 

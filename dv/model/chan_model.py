@@ -26,7 +26,8 @@ EPOCH_PERIOD_MIN = 128
 INTEG_MIN = 30658
 INTEG_MAX = 613832
 RATE_LIMIT = 0xE0000000
-ACC_LIMIT = (1 << 31) - 1
+ACC_LIMIT = (1 << 37) - 1
+DUMP_SHIFT = 6
 
 # Loop results are in the pending set within one service round of every
 # channel (24 updates of at most 1,000 cycles), a third of that in samples.
@@ -95,10 +96,13 @@ CLEAR_MARGIN = 4
 # Fixed tables
 # ------------------------------------------------------------------------------
 
-COS = np.array([int(np.floor(6 * np.cos(2 * np.pi * (k + 0.5) / 64) + 0.5))
-                for k in range(64)], dtype=np.int64)
-SIN = np.array([int(np.floor(6 * np.sin(2 * np.pi * (k + 0.5) / 64) + 0.5))
-                for k in range(64)], dtype=np.int64)
+CARRIER_BINS = 1024
+CARRIER_AMPLITUDE = 384
+CARRIER_SHIFT = 32 - 10
+COS = np.array([int(np.floor(CARRIER_AMPLITUDE * np.cos(2 * np.pi * (k + 0.5) / CARRIER_BINS)
+                             + 0.5)) for k in range(CARRIER_BINS)], dtype=np.int64)
+SIN = np.array([int(np.floor(CARRIER_AMPLITUDE * np.sin(2 * np.pi * (k + 0.5) / CARRIER_BINS)
+                             + 0.5)) for k in range(CARRIER_BINS)], dtype=np.int64)
 
 ANGLES = (2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
           5215, 2608, 1304, 652, 326, 163, 81, 41, 20, 10, 5)
@@ -580,7 +584,7 @@ def replica(generator, weights, chip_index, fraction):
 
 
 def accumulate(products):
-    """sat_32 accumulation of one tap, and whether it saturated."""
+    """sat_38 accumulation of one tap, and whether it saturated."""
     total = np.cumsum(products)
     if total.size == 0:
         return 0, False
@@ -642,7 +646,7 @@ def integrate(config, nco, begin, samples_i, samples_q, latch_times=()):
     cycles = nco.cycles + (carrier >> 32)
 
     # Carrier wipe-off
-    table = phase >> 26
+    table = phase >> CARRIER_SHIFT
     sample_i = samples_i[begin:begin + samples].astype(np.int64)
     sample_q = samples_q[begin:begin + samples].astype(np.int64)
     wiped_i = sample_i * COS[table] + sample_q * SIN[table]
@@ -920,7 +924,7 @@ class Channel:
         status = ((self.sequence & 0xFFFF) | (config.epochs << 16) | (int(self.first) << 24)
                   | (int(last) << 25) | (int(integration.saturated) << 26)
                   | (int(slewing) << 27) | (config.ref_data << 28))
-        words = [status] + [value & MASK32 for value in integration.accumulators]
+        words = [status] + [(value >> DUMP_SHIFT) & MASK32 for value in integration.accumulators]
         words += [time & MASK32, time >> 32, carrier & MASK32, code & MASK32]
         dump = Dump(self.band, self.index, words)
         self.dumps.append(dump)

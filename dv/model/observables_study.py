@@ -23,9 +23,9 @@ from dv.model import time_model
 # ------------------------------------------------------------------------------
 # Carrier wipe-off variants
 # ------------------------------------------------------------------------------
-# The design wipes the carrier off with the 64-entry table of integers 0 to 6.
+# The design wipes the carrier off with the 1,024-entry table of amplitude 384.
 # The variants below keep the bit-true channel and loops and change only the
-# wipe-off: "exact64" holds exact cosines and sines at the 64 bin centres,
+# wipe-off: "exact_table" holds exact cosines and sines at the bin centres,
 # "ideal" turns each sample by the NCO phase itself. Both scale the samples by
 # SAMPLE_SCALE and the table by TABLE_SCALE, which the loops do not see.
 
@@ -33,7 +33,7 @@ DESIGN_INTEGRATE = model.integrate
 DESIGN_COS, DESIGN_SIN = model.COS.copy(), model.SIN.copy()
 SAMPLE_SCALE = 16
 TABLE_SCALE = 1024
-CENTRES = 2.0 * np.pi * (np.arange(64) + 0.5) / 64
+CENTRES = 2.0 * np.pi * (np.arange(model.CARRIER_BINS) + 0.5) / model.CARRIER_BINS
 
 
 def set_wipe_off(kind):
@@ -64,7 +64,7 @@ def shifted_integrate(config, nco, begin, samples_i, samples_q, latch_times, tur
               + 1j * samples_q[begin:begin + count].astype(np.float64)) * SAMPLE_SCALE
     if turn:
         phase = (nco.phase + nco.carrier * np.arange(count, dtype=np.int64)) & model.MASK32
-        residual = phase / 2.0 ** 32 * 2.0 * np.pi - CENTRES[phase >> 26]
+        residual = phase / 2.0 ** 32 * 2.0 * np.pi - CENTRES[phase >> model.CARRIER_SHIFT]
         values = values * np.exp(-1j * residual)
     part_i = np.round(values.real).astype(np.int64)
     part_q = np.round(values.imag).astype(np.int64)
@@ -174,7 +174,7 @@ def study_wipe_off(band):
     print(f"band {band}: carrier wipe-off, one satellite with dither, no initial error, "
           f"PLL gain {STUDY_GAIN}, boundaries from 40 to 100 ms")
     for doppler in (0.0, 0.3, 2.0, 20.0, 150.0, 7302.0):
-        for wipe in ("design", "exact64", "ideal"):
+        for wipe in ("design", "exact_table", "ideal"):
             rows = run(band=band, doppler=doppler, rate=0.0, wipe=wipe,
                        pll_gain=STUDY_GAIN)
             print(f"  Doppler {doppler:8.1f} Hz  {wipe:8s} {summary(rows)}")

@@ -22,8 +22,22 @@ from dv.model import giove, lfsr
 
 
 def test_carrier_table():
-    assert list(model.COS[:16]) == [6, 6, 6, 6, 5, 5, 5, 4, 4, 4, 3, 3, 2, 1, 1, 0]
-    assert list(model.SIN[:16]) == [0, 1, 1, 2, 3, 3, 4, 4, 4, 5, 5, 5, 6, 6, 6, 6]
+    check = {0: (384, 1), 1: (384, 4), 2: (384, 6), 127: (272, 271), 128: (271, 272),
+             255: (1, 384), 256: (-1, 384)}
+    for index, (cosine, sine) in check.items():
+        assert (model.COS[index], model.SIN[index]) == (cosine, sine)
+    quarter = np.arange(256)
+    assert (model.SIN[quarter] == model.COS[255 - quarter]).all()
+    assert (model.COS[quarter + 256] == -model.SIN[quarter]).all()
+    assert (model.SIN[quarter + 256] == model.COS[quarter]).all()
+    assert (model.COS[512:] == -model.COS[:512]).all()
+    assert (model.SIN[512:] == -model.SIN[:512]).all()
+    assert (np.abs(model.COS) + np.abs(model.SIN)).max() == 543
+
+
+def test_rtl_carrier_table():
+    from dv.model import carrier_table
+    assert carrier_table.TARGET.read_text() == carrier_table.text()
 
 
 def test_angle_table():
@@ -124,7 +138,7 @@ def plain_integration(config, nco, begin, samples_i, samples_q):
         return (1 - 2 * bit) * (weights[0] + weights[1] * boc11 + weights[2] * boc61)
 
     while True:
-        table = phase >> 26
+        table = phase >> 22
         wiped_i = samples_i[time] * model.COS[table] + samples_q[time] * model.SIN[table]
         wiped_q = samples_q[time] * model.COS[table] - samples_i[time] * model.SIN[table]
         taps = (-config.very_early, -config.early, 0, config.early, config.very_early)

@@ -15,6 +15,8 @@ smtbmc yices
 [script]
 read_slang -f files.f --top dwk_corr_latch_prove -G NUM_CHANNELS=3
 prep -top dwk_corr_latch_prove
+# The carrier table becomes logic, because a ROM would be free state in induction
+memory_map
 
 [files]
 ../../rtl/dwk_pkg.sv
@@ -24,7 +26,8 @@ prep -top dwk_corr_latch_prove
 ../../rtl/if/dwk_loop_if.sv
 ../../rtl/if/dwk_latch_if.sv
 ../../rtl/if/dwk_bus_if.sv
-../../rtl/corr/dwk_corr_wipe.sv
+../../rtl/corr/dwk_corr_cos.sv
+../../rtl/corr/dwk_corr_carrier.sv
 ../../rtl/corr/dwk_corr_acc.sv
 ../../rtl/corr/dwk_corr_chan.sv
 ../../rtl/corr/dwk_corr.sv
@@ -40,7 +43,8 @@ dwk_commit_if.sv
 dwk_loop_if.sv
 dwk_latch_if.sv
 dwk_bus_if.sv
-dwk_corr_wipe.sv
+dwk_corr_cos.sv
+dwk_corr_carrier.sv
 dwk_corr_acc.sv
 dwk_corr_chan.sv
 dwk_corr.sv

@@ -11,13 +11,13 @@
 # unmatched, and the unmasked read data with them.
 
 [gold]
-read_slang rtl/dwk_pkg.sv rtl/if/dwk_time_if.sv rtl/if/dwk_chan_if.sv rtl/if/dwk_commit_if.sv rtl/if/dwk_loop_if.sv rtl/if/dwk_latch_if.sv rtl/if/dwk_bus_if.sv rtl/corr/dwk_corr_wipe.sv rtl/corr/dwk_corr_acc.sv rtl/corr/dwk_corr_chan.sv rtl/corr/dwk_corr.sv formal/mutants/dwk_corr_flat.sv --top dwk_corr_flat -G NUM_CHANNELS=1
+read_slang rtl/dwk_pkg.sv rtl/if/dwk_time_if.sv rtl/if/dwk_chan_if.sv rtl/if/dwk_commit_if.sv rtl/if/dwk_loop_if.sv rtl/if/dwk_latch_if.sv rtl/if/dwk_bus_if.sv rtl/corr/dwk_corr_wipe.sv rtl/corr/dwk_corr_cos.sv rtl/corr/dwk_corr_carrier.sv rtl/corr/dwk_corr_acc.sv rtl/corr/dwk_corr_chan.sv rtl/corr/dwk_corr.sv formal/mutants/dwk_corr_flat.sv --top dwk_corr_flat -G NUM_CHANNELS=1
 prep -flatten -top dwk_corr_flat
 memory_map
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w dwk_corr_flat
 
 [gate]
-read_slang rtl/dwk_pkg.sv rtl/if/dwk_time_if.sv rtl/if/dwk_chan_if.sv rtl/if/dwk_commit_if.sv rtl/if/dwk_loop_if.sv rtl/if/dwk_latch_if.sv rtl/if/dwk_bus_if.sv rtl/corr/dwk_corr_wipe.sv rtl/corr/dwk_corr_acc.sv rtl/corr/dwk_corr_chan.sv mutant/rtl/corr/dwk_corr.sv formal/mutants/dwk_corr_flat.sv --top dwk_corr_flat -G NUM_CHANNELS=1
+read_slang rtl/dwk_pkg.sv rtl/if/dwk_time_if.sv rtl/if/dwk_chan_if.sv rtl/if/dwk_commit_if.sv rtl/if/dwk_loop_if.sv rtl/if/dwk_latch_if.sv rtl/if/dwk_bus_if.sv rtl/corr/dwk_corr_wipe.sv rtl/corr/dwk_corr_cos.sv rtl/corr/dwk_corr_carrier.sv rtl/corr/dwk_corr_acc.sv rtl/corr/dwk_corr_chan.sv mutant/rtl/corr/dwk_corr.sv formal/mutants/dwk_corr_flat.sv --top dwk_corr_flat -G NUM_CHANNELS=1
 prep -flatten -top dwk_corr_flat
 memory_map
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -zinit -w dwk_corr_flat

@@ -5,25 +5,35 @@
 module dwk_corr_acc_chk
   import dwk_pkg::*;
 #(
-    localparam int STEPS  = 3,
-    localparam int ACCS   = 2 * TAPS,
-    localparam int WIPE_W = 9
+    localparam int STEPS     = 3,
+    localparam int ACCS      = 2 * TAPS,
+    localparam int LANES     = ACCS / STEPS,
+    localparam int WIPE_W    = 14,
+    localparam int PRODUCT_W = WIPE_W + REPLICA_W
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                wipe_load,
-    input logic        [ STEPS-1:0]            step,
-    input logic                                accumulate,
-    input logic                                clear,
-    input logic signed [WIPE_W-1:0]            x_i,
-    input logic signed [WIPE_W-1:0]            x_q,
-    input logic        [  ACCS-1:0][ACC_W-1:0] acc,
-    input logic                                sat
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    wipe_load,
+    input logic        [ LANES-1:0][    STEPS-1:0] written,
+    input logic                                    clear,
+    input logic signed [WIPE_W-1:0]                x_i,
+    input logic signed [WIPE_W-1:0]                x_q,
+    input logic signed [ LANES-1:0][PRODUCT_W-1:0] products,
+    input logic        [ LANES-1:0][REPLICA_W-1:0] lane_replicas,
+    input logic        [ LANES-1:0][    STEPS-1:0] product_steps,
+    input logic        [ LANES-1:0][    ACC_W-1:0] currents,
+    input logic        [ LANES-1:0][    ACC_W-1:0] lane_sum,
+    input logic        [ LANES-1:0]                lane_sat,
+    input logic        [  ACCS-1:0][    ACC_W-1:0] acc,
+    input logic                                    sat
 );
 
-  localparam int LANES = ACCS / STEPS;
-  localparam longint PRODUCT_MAX = 135 * 24;
-  localparam longint SAMPLE_LIMIT = longint'(INTEG_MAX_SAMPLES);
+  localparam longint WIPE_MAX = 15 * 543;
+  localparam longint PRODUCT_MAX = WIPE_MAX * 24;
+  localparam longint ACC_HIGH = (longint'(1) <<< (ACC_W - 1)) - 1;
+
+  // The longest integration at the lower rate clamp of 127/128 BASE_RATE
+  localparam longint SAMPLE_LIMIT = (longint'(INTEG_MAX_SAMPLES) * 128 + 126) / 127;
 
   // ===========================================================================
   // Samples since the clear
@@ -44,7 +54,7 @@ module dwk_corr_acc_chk
       wiped   <= wiped || wipe_load;
       cleared <= cleared || clear;
       for (int s = 0; s < STEPS; s++) begin
-        if (accumulate && step[s]) begin
+        if (written[0][s]) begin
           samples[s] <= (clear ? 0 : samples[s]) + 1;
         end else if (clear) begin
           samples[s] <= 0;
@@ -63,10 +73,74 @@ module dwk_corr_acc_chk
   // ===========================================================================
   // Range
   // ===========================================================================
+  longint wide_x_i;
+  longint wide_x_q;
+
+  assign wide_x_i = longint'(x_i);
+  assign wide_x_q = longint'(x_q);
+
   a_wipe_range :
-  assert property (@(posedge clk) disable iff (!rst_n) wiped |-> x_i >= -135 && x_i <= 135
-                                                                  && x_q >= -135 && x_q <= 135)
-  else $error("wiped-off sample beyond 135");
+  assert property (@(posedge clk) disable iff (!rst_n) wiped |-> wide_x_i >= -WIPE_MAX
+                   && wide_x_i <= WIPE_MAX && wide_x_q >= -WIPE_MAX && wide_x_q <= WIPE_MAX)
+  else $error("wiped-off sample beyond %0d", WIPE_MAX);
+
+  // Every lane's one-hot copies agree, and a step never follows itself
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
+    a_lanes_agree :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        written[lane] == written[0] && product_steps[lane] == product_steps[0])
+    else $error("lane %0d adds another step than lane 0", lane);
+  end
+
+  a_steps_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (product_steps[0] & written[0]) == '0)
+  else $error("a step follows itself");
+
+  // Every picked replica is within the replica range
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_replica
+    longint replica_value;
+
+    assign replica_value = longint'($signed(lane_replicas[lane]));
+
+    a_replica_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        replica_value >= -24 && replica_value <= 24)
+    else $error("lane %0d replica %0d beyond 24", lane, replica_value);
+  end
+
+  // The split add and its early limit agree with a whole saturating sum
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_limit
+    longint whole;
+    longint limited;
+    bit over;
+
+    always_comb begin
+      whole = longint'($signed(currents[lane])) + longint'($signed(products[lane]));
+      over = whole > ACC_HIGH || whole < -ACC_HIGH - 1;
+      limited = whole > ACC_HIGH ? ACC_HIGH : whole < -ACC_HIGH - 1 ? -ACC_HIGH - 1 : whole;
+    end
+
+    a_split_add :
+    assert property (@(posedge clk) disable iff (!rst_n) |written[lane] |-> longint'($signed(
+        lane_sum[lane]
+    )) == limited && lane_sat[lane] == over)
+    else $error("lane %0d add differs from a whole saturating sum", lane);
+  end
+
+  a_written_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(written[0]))
+  else $error("more than one step adds at once");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_product
+    longint product_value;
+
+    assign product_value = longint'($signed(products[lane]));
+
+    a_product_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        |written[lane] |-> product_value >= -PRODUCT_MAX && product_value <= PRODUCT_MAX)
+    else $error("lane %0d product beyond %0d", lane, PRODUCT_MAX);
+  end
 
   a_no_sat :
   assert property (@(posedge clk) disable iff (!rst_n) cleared && within_limit |-> !sat)
@@ -91,7 +165,7 @@ module dwk_corr_acc_chk
     // One step moves an accumulator by one product at most, so it never wraps
     a_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-        accumulate && step[index/LANES] && !clear |=> value - past_value <= PRODUCT_MAX
+        written[index%LANES][index/LANES] && !clear |=> value - past_value <= PRODUCT_MAX
                                                       && value - past_value >= -PRODUCT_MAX)
     else $error("accumulator %0d moved by more than one product", index);
   end

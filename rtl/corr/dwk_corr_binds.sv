@@ -39,18 +39,25 @@ bind dwk_corr_chan dwk_corr_chan_chk u_chan_chk (
     .rst_n      (rst_n),
     .epoch_seen (epoch_seen),
     .epochs_done(epochs_done),
-    .epochs_last(epochs_last)
+    .epochs_last(epochs_last),
+    .dump_copy  (dump_copy),
+    .written    (written)
 );
 
 bind dwk_corr_acc dwk_corr_acc_chk u_acc_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .wipe_load (wipe_load),
-    .step      (step),
-    .accumulate(accumulate),
-    .clear     (clear),
-    .x_i       (x_i),
-    .x_q       (x_q),
-    .acc       (acc),
-    .sat       (sat)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .wipe_load    (wipe_load),
+    .written      (adds),
+    .clear        (clear),
+    .x_i          (x_i),
+    .x_q          (x_q),
+    .products     (products),
+    .lane_replicas(lane_replicas),
+    .product_steps(product_steps),
+    .currents     (currents),
+    .lane_sum     (lane_sum),
+    .lane_sat     (lane_sat),
+    .acc          (acc),
+    .sat          (sat)
 );

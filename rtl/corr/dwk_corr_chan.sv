@@ -66,7 +66,6 @@ module dwk_corr_chan
 );
 
   localparam int ACCS = 2 * TAPS;
-  localparam int LANES = ACCS / STEPS;
   localparam int EPOCH_COUNT_W = 16;
 
   // ===========================================================================
@@ -187,6 +186,8 @@ module dwk_corr_chan
   logic applied_now;
   logic applied_at_boundary;
   logic applied_at_boundary_d1;
+  logic applied_at_boundary_d2;
+  logic applied_at_boundary_d3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -194,15 +195,19 @@ module dwk_corr_chan
       applied_now            <= 1'b0;
       applied_at_boundary    <= 1'b0;
       applied_at_boundary_d1 <= 1'b0;
+      applied_at_boundary_d2 <= 1'b0;
+      applied_at_boundary_d3 <= 1'b0;
     end else begin
       arm                    <= load_start;
       applied_now            <= commit_now;
       applied_at_boundary    <= commit_at_boundary;
       applied_at_boundary_d1 <= applied_at_boundary;
+      applied_at_boundary_d2 <= applied_at_boundary_d1;
+      applied_at_boundary_d3 <= applied_at_boundary_d2;
     end
   end
 
-  assign commit_done = applied_now || applied_at_boundary_d1;
+  assign commit_done = applied_now || applied_at_boundary_d3;
 
   // ===========================================================================
   // Accumulators
@@ -211,14 +216,9 @@ module dwk_corr_chan
   logic [ACCS-1:0][ACC_W-1:0] acc;
   logic sat;
   logic [STEPS-1:0] written;
-  logic [LANES-1:0][ACC_W-1:0] written_sum;
-  logic written_sat;
-  logic [ACCS-1:0][ACC_W-1:0] acc_next;
+  logic dump_wait;
+  logic dump_time_take;
   logic dump_copy;
-  logic acc_clear;
-  logic acc_accumulate;
-  logic [STEPS-1:0] acc_step;
-  logic [TAPS-1:0][REPLICA_W-1:0] acc_replica;
 
   // Decided on the sample's first cycle, after any stop at its boundary
   always_ff @(posedge clk) begin
@@ -229,75 +229,63 @@ module dwk_corr_chan
     end
   end
 
-  // Replica register
-  // The replicas are registered here, so the steps, the wipe-off and the
-  // clear run one cycle behind the sample's steps. A boundary copy meets the
-  // last step of the previous sample and takes the values after it.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acc_step       <= '0;
-      acc_clear      <= 1'b0;
-      acc_accumulate <= 1'b0;
-    end else begin
-      acc_step  <= step;
-      acc_clear <= start || dump_copy;
-      if (step[0]) begin
-        acc_accumulate <= accumulate;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    acc_replica <= replica;
-  end
-
+  // The replicas of a sample hold from the second to the fourth cycle after
+  // its tick, where its steps pick them, and the adds follow two cycles
+  // later. The last add of the previous sample can meet the third cycle after
+  // a boundary tick, so the accumulators clear at the end of the fourth
+  // cycle, after the copy has read them.
   dwk_corr_acc u_acc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .wipe_load  (step[0]),
-      .phase_index(carrier_phase[31:26]),
-      .sample_i   (sample_i),
-      .sample_q   (sample_q),
-      .step       (acc_step),
-      .accumulate (acc_accumulate),
-      .clear      (acc_clear),
-      .replica    (acc_replica),
-      .acc        (acc),
-      .sat        (sat),
-      .written    (written),
-      .written_sum(written_sum),
-      .written_sat(written_sat)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wipe_load    (step[0]),
+      .phase_index  (carrier_phase[31-:CARRIER_INDEX_W]),
+      .sample_i     (sample_i),
+      .sample_q     (sample_q),
+      .step         (step),
+      .accumulate   (accumulate),
+      .clear_request(start || dump_time_take),
+      .replica      (replica),
+      .acc          (acc),
+      .sat          (sat),
+      .written      (written)
   );
-
-  always_comb begin
-    for (int index = 0; index < ACCS; index++) begin
-      acc_next[index] = written[index/LANES] ? written_sum[index%LANES] : acc[index];
-    end
-  end
 
   // ===========================================================================
   // Dump
   // ===========================================================================
 
   logic first;
+  logic dump_slew;
   logic dump_last;
   logic dump_ref_data;
   logic [EPOCHS_W-1:0] dump_epochs;
   logic [31:0] dump_status;
-  logic [ACCS-1:0][ACC_W-1:0] dump_acc;
+  logic [ACCS-1:0][31:0] dump_acc;
   logic [TIME_W-1:0] dump_time;
   logic [31:0] dump_carrier;
   logic [31:0] dump_code;
 
-  // Fields of the ending integration, taken before the boundary updates them
+  // Fields of the ending integration, taken before the boundary updates them.
+  // SLEW is sampled in the second cycle after the tick and the boundary time
+  // in the third, the last one before the next tick. The copy reads the
+  // accumulators in the fourth cycle, once the last add of the previous
+  // sample has landed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dump_copy     <= 1'b0;
-      dump_last     <= 1'b0;
-      dump_ref_data <= 1'b0;
-      dump_epochs   <= '0;
+      dump_wait      <= 1'b0;
+      dump_time_take <= 1'b0;
+      dump_copy      <= 1'b0;
+      dump_slew      <= 1'b0;
+      dump_last      <= 1'b0;
+      dump_ref_data  <= 1'b0;
+      dump_epochs    <= '0;
     end else begin
-      dump_copy <= boundary;
+      dump_wait      <= boundary;
+      dump_time_take <= dump_wait;
+      dump_copy      <= dump_time_take;
+      if (dump_wait) begin
+        dump_slew <= slew_busy;
+      end
       if (boundary) begin
         dump_last     <= commit_at_boundary && commit_mode != COMMIT_UPDATE;
         dump_ref_data <= cfg.ref_data;
@@ -314,12 +302,13 @@ module dwk_corr_chan
     status_word[DST_EPOCHS_LSB+:EPOCHS_W] = dump_epochs;
     status_word[DST_FIRST]                = first;
     status_word[DST_LAST]                 = dump_last;
-    status_word[DST_SAT]                  = sat || written_sat;
-    status_word[DST_SLEW]                 = slew_busy;
+    status_word[DST_SAT]                  = sat;
+    status_word[DST_SLEW]                 = dump_slew;
     status_word[DST_REF_DATA]             = dump_ref_data;
   end
 
-  // Words are copied once the last step of the previous sample has landed
+  // The boundary time is written a cycle ahead of the status word, so a read
+  // that meets it still sees the sequence number change
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first        <= 1'b0;
@@ -337,11 +326,15 @@ module dwk_corr_chan
       end else if (dump_copy) begin
         first <= 1'b0;
       end
+      if (dump_time_take) begin
+        dump_time <= sample_time;
+      end
       if (dump_copy) begin
-        seq          <= seq + 1'b1;
-        dump_status  <= status_word;
-        dump_acc     <= acc_next;
-        dump_time    <= sample_time;
+        seq         <= seq + 1'b1;
+        dump_status <= status_word;
+        for (int index = 0; index < ACCS; index++) begin
+          dump_acc[index] <= acc[index][ACC_W-1:DUMP_LSB];
+        end
         dump_carrier <= active_carrier;
         dump_code    <= active_code;
       end

@@ -219,7 +219,7 @@ module dwk_corr_chk
 
     a_dump_cause :
     assert property (@(posedge clk) disable iff (!rst_n || reset_previous) dump_done[ch] |-> $past(
-        boundary[ch], 2
+        boundary[ch], 4
     ))
     else $error("channel %0d dump without a boundary", ch);
 

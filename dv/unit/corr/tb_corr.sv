@@ -19,11 +19,16 @@ module tb_corr;
   localparam real PI = 3.14159265358979323846;
   localparam longint unsigned FIRST_SAMPLE = 64'h0000_0000_FFFF_F400;
 
-  // Saturation run: full-scale wipe-off (135) times a replica of 24 saturates
-  // after 662,803 samples, inside one integration of 20 x 12,000 x 3 samples.
+  // Saturation run: full-scale wipe-off (8,145) times a replica of 24
+  // saturates after 703,097 samples, inside one integration of
+  // 20 x 12,000 x 3 samples.
   localparam int SATURATION_LENGTH = 12_000;
   localparam int SATURATION_SCALE = 3;
-  localparam int SATURATION_PHASE = 9;
+  localparam int SATURATION_PHASE = 124;
+  localparam int CARRIER_BINS = 1024;
+  localparam real CARRIER_AMPLITUDE = 384.0;
+  localparam int ACC_LIMIT_W = 38;
+  localparam int DUMP_SHIFT = 6;
 
   int unsigned random_cycles = 100_000;
   int unsigned cycle_limit = 300_000;
@@ -90,24 +95,28 @@ module tb_corr;
   // Reference arithmetic
   // ===========================================================================
 
-  int carrier_cos[64];
-  int carrier_sin[64];
+  int carrier_cos[CARRIER_BINS];
+  int carrier_sin[CARRIER_BINS];
 
   initial begin
-    for (int k = 0; k < 64; k++) begin
-      carrier_cos[k] = $rtoi($floor(6.0 * $cos(2.0 * PI * (k + 0.5) / 64.0) + 0.5));
-      carrier_sin[k] = $rtoi($floor(6.0 * $sin(2.0 * PI * (k + 0.5) / 64.0) + 0.5));
+    for (int k = 0; k < CARRIER_BINS; k++) begin
+      carrier_cos[k] =
+          $rtoi($floor(CARRIER_AMPLITUDE * $cos(2.0 * PI * (k + 0.5) / CARRIER_BINS) + 0.5));
+      carrier_sin[k] =
+          $rtoi($floor(CARRIER_AMPLITUDE * $sin(2.0 * PI * (k + 0.5) / CARRIER_BINS) + 0.5));
     end
   end
 
-  function automatic longint saturate_32(longint value, inout bit flag);
-    if (value > 64'sd2147483647) begin
+  function automatic longint saturate_acc(longint value, inout bit flag);
+    longint high;
+    high = (64'sd1 <<< (ACC_LIMIT_W - 1)) - 1;
+    if (value > high) begin
       flag = 1'b1;
-      return 64'sd2147483647;
+      return high;
     end
-    if (value < -64'sd2147483648) begin
+    if (value < -high - 1) begin
       flag = 1'b1;
-      return -64'sd2147483648;
+      return -high - 1;
     end
     return value;
   endfunction
@@ -194,6 +203,14 @@ module tb_corr;
   logic [31:0] dump_visible[NUM_CHANNELS][DUMP_WORDS];
   logic [31:0] dump_next[NUM_CHANNELS][DUMP_WORDS];
   int dump_next_cycle[NUM_CHANNELS];
+  int dump_time_cycle[NUM_CHANNELS];
+
+  // A dump still in flight when the next boundary comes, which only the
+  // short integrations of this testbench reach
+  logic [31:0] dump_older[NUM_CHANNELS][DUMP_WORDS];
+  int older_next_cycle[NUM_CHANNELS];
+  int older_time_cycle[NUM_CHANNELS];
+  int older_done_cycle[NUM_CHANNELS];
   int dump_finish_cycle[NUM_CHANNELS];
   int dump_done_cycle[NUM_CHANNELS];
   int req_commit_cycle[NUM_CHANNELS];
@@ -364,6 +381,10 @@ module tb_corr;
         latch_visible[ch][word] = '0;
       end
       dump_next_cycle[ch] = -1;
+      dump_time_cycle[ch] = -1;
+      older_next_cycle[ch] = -1;
+      older_time_cycle[ch] = -1;
+      older_done_cycle[ch] = -1;
       dump_finish_cycle[ch] = -1;
       dump_done_cycle[ch] = -1;
       req_commit_cycle[ch] = -1;
@@ -509,7 +530,7 @@ module tb_corr;
         fail($sformatf("channel %0d arm %b, expected %b", ch, chan.arm[ch], arm_cycle[ch] == cycle
              ));
       end
-      if (dump_done[ch] !== (dump_done_cycle[ch] == cycle)) begin
+      if (dump_done[ch] !== (dump_done_cycle[ch] == cycle || older_done_cycle[ch] == cycle)) begin
         fail(
             $sformatf(
             "channel %0d dump_done %b, expected %b", ch, dump_done[ch], dump_done_cycle[ch] == cycle
@@ -578,7 +599,7 @@ module tb_corr;
     late = commit_cfg.start_time < unsigned'(latest_sample + START_MARGIN);
     commit_model_pending = 1'b0;
     commit_result = (commit_mode == COMMIT_START && late) ? RESULT_START_LATE : RESULT_APPLIED;
-    commit_applied_cycle = cycle + (at_boundary ? 2 : 1);
+    commit_applied_cycle = cycle + (at_boundary ? 4 : 1);
     if (ch >= NUM_CHANNELS) begin
       return;
     end
@@ -662,6 +683,12 @@ module tb_corr;
           dumps_now++;
           model_epoch_count[ch] = 0;
           model_seq[ch] = (model_seq[ch] + 1) % 65536;
+          if (dump_next_cycle[ch] >= 0) begin
+            dump_older[ch] = dump_next[ch];
+            older_next_cycle[ch] = dump_next_cycle[ch];
+            older_time_cycle[ch] = dump_time_cycle[ch];
+            older_done_cycle[ch] = dump_done_cycle[ch];
+          end
           dump_next[ch][DUMP_STATUS] = '0;
           dump_next[ch][DUMP_STATUS][DST_SEQ_LSB+:SEQ_W] = SEQ_W'(model_seq[ch]);
           dump_next[ch][DUMP_STATUS][DST_EPOCHS_LSB+:EPOCHS_W] = model_cfg[ch].epochs;
@@ -669,7 +696,7 @@ module tb_corr;
           dump_next[ch][DUMP_STATUS][DST_SAT] = model_sat[ch];
           dump_next[ch][DUMP_STATUS][DST_REF_DATA] = model_cfg[ch].ref_data;
           for (int acc = 0; acc < ACCS; acc++) begin
-            dump_next[ch][DUMP_VE_I+acc] = 32'(model_acc[ch][acc]);
+            dump_next[ch][DUMP_VE_I+acc] = 32'(model_acc[ch][acc] >>> DUMP_SHIFT);
             model_acc[ch][acc] = 0;
           end
           dump_next[ch][DUMP_T_LO] = sample_previous[31:0];
@@ -679,8 +706,9 @@ module tb_corr;
           model_first[ch] = 1'b0;
           model_sat[ch] = 1'b0;
           dump_finish_cycle[ch] = cycle + 1;
-          dump_next_cycle[ch] = cycle + 2;
-          dump_done_cycle[ch] = cycle + 2;
+          dump_next_cycle[ch] = cycle + 4;
+          dump_time_cycle[ch] = cycle + 3;
+          dump_done_cycle[ch] = cycle + 4;
           dumps_seen++;
 
           // A waiting commit for this channel is applied at its boundary
@@ -744,13 +772,13 @@ module tb_corr;
     if (tick_previous) begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         if (model_state[ch] == CH_RUN) begin
-          index = int'(code_phase[ch][31:26]);
+          index = int'(code_phase[ch][31:22]);
           x_i   = level_i * carrier_cos[index] + level_q * carrier_sin[index];
           x_q   = level_q * carrier_cos[index] - level_i * carrier_sin[index];
           for (int tap = 0; tap < TAPS; tap++) begin
-            model_acc[ch][2*tap] = saturate_32(
+            model_acc[ch][2*tap] = saturate_acc(
                 model_acc[ch][2*tap] + longint'(x_i * code_replica[ch][tap]), model_sat[ch]);
-            model_acc[ch][2*tap+1] = saturate_32(
+            model_acc[ch][2*tap+1] = saturate_acc(
                 model_acc[ch][2*tap+1] + longint'(x_q * code_replica[ch][tap]), model_sat[ch]);
           end
         end
@@ -777,6 +805,25 @@ module tb_corr;
 
   task automatic promote();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      // The boundary time lands a cycle ahead of the other words
+      if (older_time_cycle[ch] == cycle) begin
+        dump_visible[ch][DUMP_T_LO] = dump_older[ch][DUMP_T_LO];
+        dump_visible[ch][DUMP_T_HI] = dump_older[ch][DUMP_T_HI];
+        older_time_cycle[ch] = -1;
+      end
+      if (older_next_cycle[ch] == cycle) begin
+        for (int word = 0; word < DUMP_WORDS; word++) begin
+          if (word != DUMP_T_LO && word != DUMP_T_HI || older_time_cycle[ch] < 0) begin
+            dump_visible[ch][word] = dump_older[ch][word];
+          end
+        end
+        older_next_cycle[ch] = -1;
+      end
+      if (dump_time_cycle[ch] == cycle) begin
+        dump_visible[ch][DUMP_T_LO] = dump_next[ch][DUMP_T_LO];
+        dump_visible[ch][DUMP_T_HI] = dump_next[ch][DUMP_T_HI];
+        dump_time_cycle[ch] = -1;
+      end
       if (dump_next_cycle[ch] == cycle) begin
         for (int word = 0; word < DUMP_WORDS; word++) begin
           dump_visible[ch][word] = dump_next[ch][word];
@@ -1056,7 +1103,7 @@ module tb_corr;
         code_replica[ch][tap] = int'($urandom_range(48)) - 24;
       end
       if (saturation_run) begin
-        code_phase[ch][31:26] = 6'(SATURATION_PHASE);
+        code_phase[ch][31:22] = 10'(SATURATION_PHASE);
         for (int tap = 0; tap < TAPS; tap++) begin
           code_replica[ch][tap] = (tap % 2 == 0) ? 24 : -24;
         end
