@@ -30,6 +30,8 @@ module dwk_corr_acc
   // A product is below 2^18 in size, so the upper part of a sum is the
   // accumulator's upper part moved by at most one
   localparam int LOW_W = 19;
+  localparam int FIRST_W = 10;
+  localparam int SECOND_W = LOW_W - FIRST_W;
   localparam int HIGH_W = ACC_W - LOW_W;
   localparam logic signed [HIGH_W-1:0] HIGH_MAX = {1'b0, {(HIGH_W - 1) {1'b1}}};
   localparam logic signed [HIGH_W-1:0] HIGH_MIN = {1'b1, {(HIGH_W - 1) {1'b0}}};
@@ -105,6 +107,9 @@ module dwk_corr_acc
     logic signed [    ACC_W-1:0] current_next;
     logic signed [    ACC_W-1:0] current;
     logic        [      LOW_W:0] low_sum;
+    logic        [    FIRST_W:0] first_sum;
+    (* keep *)logic        [   SECOND_W:0] second_sum;
+    (* keep *)logic        [   SECOND_W:0] second_sum_carried;
     (* keep *)logic        [   HIGH_W-1:0] high_up;
     (* keep *)logic        [   HIGH_W-1:0] high_down;
     logic        [   HIGH_W-1:0] high_sum;
@@ -178,10 +183,15 @@ module dwk_corr_acc
 
     // Add
     // The upper part is chosen from the accumulator's upper part and its
-    // neighbours, formed beside the low sum, so no carry chain runs through
-    // the whole word. The keep attribute holds the two neighbours apart.
-    // Only an upper part at a limit can pass it.
-    assign low_sum = {1'b0, current[LOW_W-1:0]} + {1'b0, product[LOW_W-1:0]};
+    // neighbours, and the second part of the low sum from two sums with and
+    // without a carry. The candidates are formed side by side and the keep
+    // attribute holds them apart, so the late carries only select. Only an
+    // upper part at a limit can pass it.
+    assign first_sum = {1'b0, current[FIRST_W-1:0]} + {1'b0, product[FIRST_W-1:0]};
+    assign second_sum = {1'b0, current[LOW_W-1:FIRST_W]} + {1'b0, product[LOW_W-1:FIRST_W]};
+    assign second_sum_carried = {1'b0, current[LOW_W-1:FIRST_W]} + {1'b0, product[LOW_W-1:FIRST_W]}
+                              + 1'b1;
+    assign low_sum = {first_sum[FIRST_W] ? second_sum_carried : second_sum, first_sum[FIRST_W-1:0]};
     assign high_up = current[ACC_W-1:LOW_W] + 1'b1;
     assign high_down = current[ACC_W-1:LOW_W] - 1'b1;
     assign product_negative = product[PRODUCT_W-1];
