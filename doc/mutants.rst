@@ -53,7 +53,8 @@ left the table when timing work removed their lines, and M31, M32, M33 and
 M36 were drawn in their place. Rows M34 to M45 were drawn for the
 decimator, the histograms, the acquisition engine and the code SRAM when
 their tests first passed, and M45 replaced M35 when pipelining removed its
-line.
+line. M31 and M33 left the table when the finer carrier wipe-off and the
+split accumulator add removed their lines.
 
 .. list-table::
    :header-rows: 1
@@ -142,7 +143,7 @@ line.
      - data
      - ``assign wiped_q  = wide_q * wide_cos - wide_i * wide_sin;``
      - ``assign wiped_q  = wide_q * wide_cos + wide_i * wide_sin;``
-     - test ``corr``
+     - test ``acq_smoke``
    * - M17
      - corr
      - data
@@ -221,23 +222,11 @@ line.
      - ``assign last_issue = !in_header && word == LATCH_WORD_W'(LATCH_WORDS - 1)``
      - ``assign last_issue = !in_header && word == LATCH_WORD_W'(LATCH_WORDS + 1)``
      - test ``tm``
-   * - M31
-     - corr
-     - data
-     - ``assign sum = (ACC_W + 1)'(current) + (ACC_W + 1)'(product);``
-     - ``assign sum = (ACC_W - 1)'(current) + (ACC_W + 1)'(product);``
-     - test ``corr_saturation``
    * - M32
      - nco
      - data
      - ``for (int index = stage * ROWS_PER_STAGE; index < (stage + 1) * ROWS_PER_STAGE; index++) begin``
      - ``for (int index = stage * ROWS_PER_STAGE; index < (stage - 1) * ROWS_PER_STAGE; index++) begin``
-     - test ``nco_random``
-   * - M33
-     - nco
-     - data
-     - ``+ (HALF_W + 1)'(slew_down);``
-     - ``- (HALF_W + 1)'(slew_down);``
      - test ``nco_random``
    * - M36
      - trk
@@ -345,11 +334,10 @@ compared as the register unit takes it, that is, only with an acknowledge.
        hardware. At every legal parameter set both forms of the condition are
        false, so the fault only changes which illegal sets are refused at
        elaboration.
-   * - M31
-     - test ``corr_saturation``
-     - The fault drops the top bit of the accumulator, which only matters once
-       an accumulator passes half of its range. Of the correlator tests only
-       corr_saturation drives the accumulators that far.
+   * - M15
+     - test ``acq_smoke``
+     - The channel wipe-off now has a table of its own, so only the
+       acquisition engine reads this line. acq_smoke fails with the fault.
    * - M42
      - test ``code_wrap``
      - The fault changes the order of the round robin, which only shows when many generators ask at once. code_wrap starts all 24 generators of a band on one sample with memory codes and fails with the fault.
