@@ -24,6 +24,12 @@ where correlator ``k`` sees the replica delayed by ``k`` half-chips. A pass
 costs at most 16,668 cycles, so the 8,184 hypotheses of a 4,092-chip code take
 at most 533,376 cycles per bin.
 
+For a BOC(1,1) job the power unit also forms, from the sums of two adjacent
+correlators, the cell a quarter chip after each hypothesis, and keeps the
+larger of the two cells. A job is detected when its main peak stands far
+enough above the mean power of its bin. The second peak is reported beside
+it.
+
 The registers, queues and commands are specified in the interface
 specification (Section 6). This page gives the arithmetic of the search
 exactly, so that a reference model computes the same result registers bit for
@@ -39,7 +45,7 @@ stated, and ``floor`` rounds towards minus infinity.
 A snapshot of a 4 ms code contains one code period boundary, and the
 secondary code or data can change sign there. Each correlator therefore keeps
 two partial sums: the replica's code wrap, as it passes the correlator, closes
-the first sum and starts the second. The power of a hypothesis is the larger
+the first sum and starts the second. The power of a cell is the larger
 of the powers of the sum and of the difference of the two partial sums (for a
 BOC(1,1) job, of both replica phases). The pass length does not change.
 
@@ -180,22 +186,48 @@ Every sum is exact and below 2^22 in magnitude, so 23 bits signed hold it.
 A code shorter than 4,092 chips wraps more than once in the snapshot, and
 only the first wrap splits the sums.
 
-5.2 Power
+5.2 Quarter-Chip Cells
+----------------------
+
+The sine and cosine replicas of hypotheses ``h`` and ``h + 1`` together span
+both replicas one snapshot sample (a quarter chip) later. A BOC(1,1) job
+therefore forms, for each hypothesis ``h(i)`` of Section 6.1 with
+``i < COUNT - 1`` and its neighbour ``g = h(i + 1)``, the quarter cell sums
+
+``S'1 = (S1(h) + S1(g) + C1(h) - C1(g)) / 2``,
+``C'1 = (S1(g) - S1(h) - C1(h) - C1(g)) / 2``,
+
+and the same for the second partial sums and for the Q sums, where ``S`` are
+the sums of ``rS`` and ``C`` those of ``rC``. Every numerator is even, so the
+division is exact. Away from the code wrap, ``S'`` and ``C'`` equal the sums
+of the sine and cosine replicas of the quarter chip ``2h + 1``. Near the wrap
+the splits of ``h`` and ``g`` differ (by two samples, or by more where ``g``
+is 0), and the partial sums are combined as written. The
+last hypothesis of the window (``i = COUNT - 1``) has no quarter cell, even
+when the window covers the whole code.
+
+5.3 Power
 ---------
 
-With the sums of replica ``r``,
+With the sums of a cell,
 
-``P+ = sum over r of (I1 + I2)^2 + (Q1 + Q2)^2``,
-``P- = sum over r of (I1 - I2)^2 + (Q1 - Q2)^2``,
+``P+ = 2 * ((IS1 + IS2)^2 + (QS1 + QS2)^2) + (IC1 + IC2)^2 + (QC1 + QC2)^2``,
+``P- = 2 * ((IS1 - IS2)^2 + (QS1 - QS2)^2) + (IC1 - IC2)^2 + (QC1 - QC2)^2``,
 
-and the power of hypothesis ``h`` in bin ``b`` is
-``P = max(P+, P-)``. A BPSK job sums over ``rS`` only and a BOC(1,1) job
-over ``rS`` and ``rC``. ``P`` is below ``16,368^2 * 18,450 < 2^43``. The
+where ``IS`` and ``QS`` are the sums of the sine phase and ``IC`` and ``QC``
+those of the cosine phase, and the cell power is ``max(P+, P-)``. A BPSK job
+has no cosine terms and no quarter cells. The cosine phase has half the weight
+of the sine phase because it carries little of the signal at the cell's own
+code phase and adds its noise. The power of hypothesis ``h`` in bin ``b`` is
+``P = max(PG, PQ)`` with ``PG`` the power of the hypothesis' own cell and
+``PQ`` that of its quarter cell (0 where there is none). Because the two
+replicas are orthogonal, ``P`` is below ``2 * 16,368^2 * 18,450 < 2^44``. The
 engine keeps the 32-bit power
 
-``R(b, h) = floor(P / 2^11)``,
+``R(b, h) = floor(P / 2^12)``
 
-and every compare of the peak search and the detection is made on ``R``.
+with the flag ``U(b, h) = 1`` when ``PQ > PG`` and 0 otherwise, and every
+compare of the peak search and the detection is made on ``R``.
 
 6. Peak Search and Detection
 ============================
@@ -224,13 +256,14 @@ zero.
 6.3 Detection
 -------------
 
-The job is detected when
+The noise floor ``F`` is the sum of ``R(b1, h)`` over the COUNT hypotheses of
+the main peak's bin. The job is detected when
 
-``256 * R(b1, h1) >= THRESHOLD * R2``
+``256 * COUNT * R(b1, h1) >= THRESHOLD * F``,
 
-with ``R2`` the second peak power, compared as unsigned integers without
-rounding. A THRESHOLD of 256 therefore asks for a main peak at least as large
-as the second.
+compared as unsigned integers without rounding. THRESHOLD is therefore the
+ratio of the main peak to the bin's mean power, in units of 2^-8. The second
+peak does not take part in the decision.
 
 6.4 Result
 ----------
@@ -244,7 +277,7 @@ ACQ_RES_STATUS      VALID 1, DETECTED as Section 6.3, ABORTED 0, the job's
                     BAND, BOC and TAG
 ACQ_RES_MAIN        ``R(b1, h1)``
 ACQ_RES_SECOND      ``R2``
-ACQ_RES_HYP         ``h1`` and ``b1``
+ACQ_RES_HYP         ``h1``, ``b1`` and QUARTER ``U(b1, h1)``
 ACQ_RES_SECOND_HYP  ``h2``, or 0 when there is no second peak
 ACQ_RES_T0_LO/HI    ``T0`` of the snapshot searched
 ==================  ========================================================
@@ -282,7 +315,9 @@ one per cycle into the power unit and the peak search. It then streams the
 replica buffer's read position at the pass's first half chip. After the last
 pass, a final drain takes one cycle for each hypothesis of that pass, and the
 result follows the last drained correlator through the power unit and the
-peak search. A pass therefore takes 16,629 cycles, and a bin of 32 passes
+peak search. The power unit holds each drained correlator until its
+neighbour is drained, which may be a pass later, and passes the last
+hypothesis of a bin on in the cycle after it arrives. A pass therefore takes 16,629 cycles, and a bin of 32 passes
 532,128 cycles (532,384 for a job of one such bin), within the budget of
 16,668 cycles per pass and 533,376 per bin.
 
@@ -320,9 +355,10 @@ Unit                 Function
                      pair sums
 ``dwk_acq_array``    256 correlators in groups of eight, each group with its
                      own copy of the broadcast registers
-``dwk_acq_power``    Power of one drained correlator per cycle, 12 stages
-``dwk_acq_peak``     Sorted list of six per bin, main and second peak,
-                     threshold compare
+``dwk_acq_power``    Hypothesis and quarter cell of one drained correlator per
+                     cycle, the better cell kept, 15 stages
+``dwk_acq_peak``     Sorted list of six per bin, bin power sum, main and
+                     second peak, threshold compare
 ===================  ==========================================================
 
 The stream reaches the correlators as one operation per cycle. Two
@@ -331,3 +367,66 @@ and their difference, which the cosine phase takes, so each correlator has one
 adder for I and one for Q that the two phases share. Each sum is held in a
 12-bit low and an 11-bit high half, and the carry into the high half is added
 at the next update, which keeps every carry chain of the array at 12 bits.
+
+9. Detection Study
+==================
+
+The rules of Sections 5.2, 5.3 and 6.3 were chosen with the bit-true model
+(``dv/model/acq_study.py``). Every trial is one of the detection test's
+signal or noise-only trials (L1-B BOC(1,1), a random symbol per code period,
+code phase and Doppler uniform over a window of 256 hypotheses and five bins
+of 125 Hz, the front end and decimator of Section 2.4), drawn from seeds apart
+from the test's own. Each decision has its threshold set to the 99th
+percentile of its statistic on the noise-only trials, so every variant is
+compared at a false-alarm rate of 1 %. A detection counts only with the main
+peak within one half chip and one bin of the truth.
+
+The ranking run (``make acq-study``, 300 noise-only trials and 120 signal
+trials at each level) gave the figures below for the decision on the peak
+ratio, against the engine before the change.
+
+=============================================  ===========  ============
+Variant                                        40.0 dB-Hz   38.5 dB-Hz
+=============================================  ===========  ============
+Half-chip cells, cosine weight 1 (before)      103 of 120   78 of 120
+Snapshot SHIFT 1 instead of 2                  99 of 120    69 of 120
+Snapshot SHIFT 3 instead of 2                  99 of 120    72 of 120
+Four-sample boxcar instead of 7.5 samples      49 of 120    25 of 120
+Half-chip cells, cosine weight 1/2             76 of 120    48 of 120
+Half-chip cells, sine phase alone              52 of 120    32 of 120
+Quarter-chip cells, cosine weight 1            107 of 120   81 of 120
+Quarter-chip cells, cosine weight 1/2          109 of 120   83 of 120
+Quarter-chip cells, sine phase alone           111 of 120   82 of 120
+=============================================  ===========  ============
+
+The shorter boxcar keeps the BOC(1,1) lobes but lets twice the noise
+bandwidth alias into the snapshot, and a flatter filter of the same noise
+bandwidth needs a longer, overlapping filter in the decimator. The requantization
+is at its best at SHIFT 2. Between half-chip hypotheses the cosine phase
+carries most of the signal, so it cannot be dropped there, while on a
+quarter-chip grid the sine phase carries most of it everywhere.
+
+The finalists were then run on 1,000 noise-only trials and 200 signal trials
+at each level (``make acq-study-final``), with the two decisions on the peak
+ratio and on the mean power of the main peak's bin.
+
+=============================================  ========  ===========  ============
+Variant                                        Decision  40.0 dB-Hz   38.5 dB-Hz
+=============================================  ========  ===========  ============
+Half-chip cells, cosine weight 1 (before),     ratio     168 of 200   111 of 200
+threshold 2.0 (0.5 % false alarms)
+Half-chip cells, cosine weight 1               ratio     172 of 200   120 of 200
+Half-chip cells, cosine weight 1               mean      183 of 200   139 of 200
+Quarter-chip cells, cosine weight 1            mean      189 of 200   156 of 200
+Quarter-chip cells, sine phase alone           ratio     186 of 200   153 of 200
+Quarter-chip cells, sine phase alone           mean      189 of 200   165 of 200
+Quarter-chip cells, cosine weight 1/2          ratio     187 of 200   155 of 200
+Quarter-chip cells, cosine weight 1/2          mean      192 of 200   171 of 200
+=============================================  ========  ===========  ============
+
+Neither change alone reaches 95 % at 40 dB-Hz. Together, the quarter-chip
+cells with the cosine phase at half weight and the decision on the bin's mean
+power detect more at 38.5 dB-Hz (171 of 200) than the engine before the change
+did at 40 dB-Hz (168 of 200), a gain of more than 1.5 dB. The quarter cells
+double the squares of the power unit but leave the array, the pass and the
+snapshot unchanged.

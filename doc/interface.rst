@@ -534,14 +534,16 @@ Offset       Name                Access  Description
                                          (signed)
 0x03C        ACQ_JOB_BINS        RW      [7:0] BINS, the number of bins
 0x040        ACQ_JOB_HYP         RW      [14:0] FIRST hypothesis, [30:16] COUNT
-0x044        ACQ_JOB_THRESHOLD   RW      [15:0] THRESHOLD, unsigned, 2^-8
+0x044        ACQ_JOB_THRESHOLD   RW      [15:0] THRESHOLD, main peak to mean
+                                         power of its bin, unsigned, 2^-8
 0x048        ACQ_JOB_TAG         RW      [15:0] TAG, returned with the result
 0x060        ACQ_RES_STATUS      RO      [0] VALID, [1] DETECTED, [2] ABORTED,
                                          [3] BAND, [4] BOC, [31:16] TAG
 0x064        ACQ_RES_MAIN        RO      Main peak power
 0x068        ACQ_RES_SECOND      RO      Second peak power
 0x06C        ACQ_RES_HYP         RO      [14:0] hypothesis and [23:16] bin of
-                                         the main peak
+                                         the main peak, [15] QUARTER (the peak
+                                         is a quarter chip later)
 0x070        ACQ_RES_SECOND_HYP  RO      [14:0] hypothesis of the second peak
 0x074        ACQ_RES_T0_LO       RO      T0 of the job's snapshot, bits 31:0
 0x078        ACQ_RES_T0_HI       RO      T0 of the job's snapshot, bits 63:32

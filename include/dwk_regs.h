@@ -386,6 +386,7 @@
 #define DWK_ACQ_RES_TAG_SHIFT        16u
 #define DWK_ACQ_RES_TAG_MASK         0xFFFF0000u
 #define DWK_ACQ_RES_HYP_MASK         0x00007FFFu
+#define DWK_ACQ_RES_QUARTER          (1u << 15)
 #define DWK_ACQ_RES_BIN_SHIFT        16u
 #define DWK_ACQ_RES_BIN_MASK         0x00FF0000u
 #define DWK_ACQ_JOBS                 4u
