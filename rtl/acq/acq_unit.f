@@ -1,0 +1,11 @@
+-GNUM_BANDS=2
+rtl/dwk_pkg.sv
+rtl/if/dwk_time_if.sv
+rtl/if/dwk_bus_if.sv
+rtl/if/dwk_dec_if.sv
+rtl/if/dwk_fill_if.sv
+-f rtl/common/common.f
+rtl/code/dwk_code_pkg.sv
+rtl/code/dwk_code_gen.sv
+rtl/corr/dwk_corr_wipe.sv
+-f rtl/acq/acq.f
