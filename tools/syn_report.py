@@ -185,7 +185,7 @@ def short(name):
 def write_summary(args, results, usage, units, estimate, absent):
     cells, area = usage["total"]
     lines = [
-        "Synthesis of dwk_top at the slow corner",
+        f"Synthesis of {args.top} at the slow corner",
         "",
         "Summary",
         f"  {'run time':<28} {args.seconds} s",
@@ -229,6 +229,7 @@ def write_summary(args, results, usage, units, estimate, absent):
 
 def main():
     parser = argparse.ArgumentParser(description="Synthesis summary")
+    parser.add_argument("--top", default="dwk_top")
     parser.add_argument("--dir", type=Path, required=True)
     parser.add_argument("--log", type=Path, required=True)
     parser.add_argument("--units", required=True, help="units that must have a path")

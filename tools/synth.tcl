@@ -2,8 +2,8 @@
 # synth.tcl : gatesyn script, full design at the slow corner
 # ==============================================================================
 
-# Arguments from synth.mk
-lassign $argv top file_list sdc_file out_dir threads
+# Arguments from synth.mk, the unit list only for a unit synthesized alone
+lassign $argv top file_list sdc_file out_dir threads unit_list
 
 # ==============================================================================
 # Kit
@@ -80,13 +80,17 @@ synthesize
 # ==============================================================================
 
 # Units by the hierarchical name of their instance
-set units {u_fe}
-for {set band 0} {$band < [dict get $parameters NUM_BANDS]} {incr band} {
-  foreach part {u_nco u_code u_corr} {
-    lappend units "g_band\[$band\].u_band.$part"
+if {$unit_list ne ""} {
+  set units $unit_list
+} else {
+  set units {u_fe}
+  for {set band 0} {$band < [dict get $parameters NUM_BANDS]} {incr band} {
+    foreach part {u_nco u_code u_corr} {
+      lappend units "g_band\[$band\].u_band.$part"
+    }
   }
+  lappend units u_trk u_acq u_tm u_regs
 }
-lappend units u_trk u_acq u_tm u_regs
 
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
