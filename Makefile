@@ -98,6 +98,21 @@ coverage:
 endif
 
 # ==============================================================================
+# Acquisition detection study, model only
+# ==============================================================================
+
+.PHONY: acq-study acq-study-final acq-window
+
+acq-study:
+	python3 dv/model/acq_study.py --signal 120 --noise 300 --cn0 40 38.5
+
+acq-study-final:
+	python3 dv/model/acq_study.py --final --signal 200 --noise 1000 --cn0 40 38.5
+
+acq-window:
+	python3 dv/model/acq_study.py --window --signal 40 --noise 200 --cn0 40
+
+# ==============================================================================
 # Formal
 # ==============================================================================
 

@@ -199,12 +199,16 @@ therefore forms, for each hypothesis ``h(i)`` of Section 6.1 with
 
 and the same for the second partial sums and for the Q sums, where ``S`` are
 the sums of ``rS`` and ``C`` those of ``rC``. Every numerator is even, so the
-division is exact. Away from the code wrap, ``S'`` and ``C'`` equal the sums
-of the sine and cosine replicas of the quarter chip ``2h + 1``. Near the wrap
-the splits of ``h`` and ``g`` differ (by two samples, or by more where ``g``
-is 0), and the partial sums are combined as written. The
-last hypothesis of the window (``i = COUNT - 1``) has no quarter cell, even
-when the window covers the whole code.
+division is exact. ``S'`` and ``C'`` equal the sums of the sine and cosine
+replicas of the quarter chip ``2h + 1``, split at sample ``w(h) - 1``, the
+quarter replica's own wrap. The exception is ``g = 0``, whose sums are not
+split, and there the quarter cell is formed from the whole sums
+(``S'1 = S'``, ``C'1 = C'`` and the second sums 0). Every quarter cell sum,
+and the sum and the difference of its two partial sums, weighs each
+``xI(n)`` or ``xQ(n)`` by +1 or -1, so the bounds of Section 5.1 hold for
+them. The last hypothesis of the window (``i = COUNT - 1``) has no quarter
+cell, even when the window covers the whole code, so software that needs the
+quarter chip after its last hypothesis extends the window by one.
 
 5.3 Power
 ---------
@@ -256,14 +260,25 @@ zero.
 6.3 Detection
 -------------
 
-The noise floor ``F`` is the sum of ``R(b1, h)`` over the COUNT hypotheses of
-the main peak's bin. The job is detected when
+The noise floor ``F`` is the sum of ``R(b1, h)`` over the hypotheses of the
+main peak's bin other than ``h1``. The job is detected when
+``R(b1, h1) > 0`` and
 
-``256 * COUNT * R(b1, h1) >= THRESHOLD * F``,
+``256 * (COUNT - 1) * R(b1, h1) >= THRESHOLD * F``,
 
-compared as unsigned integers without rounding. THRESHOLD is therefore the
-ratio of the main peak to the bin's mean power, in units of 2^-8. The second
-peak does not take part in the decision.
+compared as unsigned integers without rounding (the left side is below 2^55
+and the right below 2^63). THRESHOLD is therefore the ratio of the main peak
+to the mean power of the rest of its bin, in units of 2^-8. A job of one
+hypothesis has ``F = 0`` and is detected whenever its power is not zero. The
+second peak does not take part in the decision.
+
+The main peak's neighbours stay in ``F``. For BOC(1,1) they hold about 0.7
+of the main peak, so the ratio cannot pass about ``(COUNT - 1) / 0.7``
+however strong the signal, and a window of a few hypotheses needs a low
+THRESHOLD. The noise-only ratio grows with COUNT and BINS, so the THRESHOLD
+for a given false-alarm rate is set for the job's window. On the model
+(Section 9), the noise-only ratio has its 99th percentile at 5.7 for 256
+hypotheses and five bins, and at 7.4 for 8,184 hypotheses and five bins.
 
 6.4 Result
 ----------
@@ -317,8 +332,9 @@ pass, a final drain takes one cycle for each hypothesis of that pass, and the
 result follows the last drained correlator through the power unit and the
 peak search. The power unit holds each drained correlator until its
 neighbour is drained, which may be a pass later, and passes the last
-hypothesis of a bin on in the cycle after it arrives. A pass therefore takes 16,629 cycles, and a bin of 32 passes
-532,128 cycles (532,384 for a job of one such bin), within the budget of
+hypothesis of a bin on in the cycle after it arrives. A pass therefore takes
+16,629 cycles, and a bin of 32 passes 532,128 cycles (``make
+test-acq_throughput``), within the budget of
 16,668 cycles per pass and 533,376 per bin.
 
 The final drain has ended before the result is written, so the search of the
@@ -328,7 +344,10 @@ the last pass and the fill.
 7.3 Abort
 ---------
 
-ABORT ends a running job at once in any step. An ABORT during the capture
+ABORT ends a running job at once in any step. It discards the correlator
+that the power unit holds for its neighbour and everything in the power and
+peak pipelines, so nothing of the aborted job reaches the next one. An ABORT
+during the capture
 leaves SNAP_VALID clear, and one during the fill or the search keeps the
 snapshot. ABORT does not change the result of a job that has completed its
 search and waits for room in the result queue. That result is written when a
@@ -356,7 +375,7 @@ Unit                 Function
 ``dwk_acq_array``    256 correlators in groups of eight, each group with its
                      own copy of the broadcast registers
 ``dwk_acq_power``    Hypothesis and quarter cell of one drained correlator per
-                     cycle, the better cell kept, 15 stages
+                     cycle, the better cell kept, 16 stages
 ``dwk_acq_peak``     Sorted list of six per bin, bin power sum, main and
                      second peak, threshold compare
 ===================  ==========================================================
@@ -426,7 +445,19 @@ Quarter-chip cells, cosine weight 1/2          mean      192 of 200   171 of 200
 
 Neither change alone reaches 95 % at 40 dB-Hz. Together, the quarter-chip
 cells with the cosine phase at half weight and the decision on the bin's mean
-power detect more at 38.5 dB-Hz (171 of 200) than the engine before the change
-did at 40 dB-Hz (168 of 200), a gain of more than 1.5 dB. The quarter cells
-double the squares of the power unit but leave the array, the pass and the
-snapshot unchanged.
+power detect about as many at 38.5 dB-Hz (171 of 200) as the engine before
+the change did at 40 dB-Hz at the same false-alarm rate (172 of 200), a gain
+of about 1.5 dB. The quarter cells double the squares of the power unit but
+leave the array, the pass and the snapshot unchanged.
+
+The engine as built leaves the main peak out of the floor (Section 6.3). The
+same run gives it a noise-only 99th percentile of 5.64, so the detection test
+uses a THRESHOLD of 1,472 (5.75). At that threshold the model detects 10 of
+the 1,000 noise-only trials, 192 of 200 signal trials at 40 dB-Hz and 172 of
+200 at 38.5 dB-Hz, all in the right cell. On the detection test's own 40
+seeds it detects 39 at 40 dB-Hz, and none of the noise-only test's 40.
+
+Over every hypothesis of the code (8,184, five bins, ``make acq-window``,
+200 noise-only trials and 40 signal trials at 40 dB-Hz), the noise-only ratio
+has its 99th percentile at 7.38. The main peak is in the right cell in 39 of
+the 40 signal trials, and 33 of them pass a threshold of 7.38.

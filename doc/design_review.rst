@@ -172,3 +172,76 @@ was settled in the specification.
        is at most 2L.
      - ``acq_directed`` (a signal halfway between hypotheses 2L - 1 and 0,
        BOC and BPSK), ``acq_queue`` (a count above 2L refused)
+
+3. Findings on the Quarter-Chip Search
+======================================
+
+The quarter-chip cells and the detection on the bin's floor (acquisition
+specification, Sections 5.2, 5.3 and 6.3) were reviewed before their RTL. The
+findings and their settlement are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - QR-1
+     - medium
+     - A narrow window around a strong BOC(1,1) signal. The floor holds the
+       main peak and its lobes, so the main-to-mean ratio has a ceiling
+       (about 4.6 for 8 hypotheses) and a threshold set for 256 hypotheses
+       never detects it.
+     - The main peak leaves the floor, which raises the ceiling to about
+       (COUNT - 1) / 0.7. The lobes stay, because leaving them out needs
+       the powers on both sides of every new maximum. The specification
+       states that the threshold is set for the job's window.
+     - ``acq_limits`` (8 hypotheses around a 48 dB-Hz signal, threshold 2.5,
+       detected)
+   * - QR-2
+     - medium
+     - ABORT while the power unit holds a correlator for its neighbour. The
+       next job's first hypothesis pairs with the stale one, and its result
+       gets a stale candidate.
+     - ABORT discards the held correlator and the power and peak pipelines
+       (Section 7.3).
+     - ``acq_abort`` (ABORT in the stream of a pass whose previous
+       correlator is held, then BOC jobs bit-exact against the model)
+   * - QR-3
+     - medium
+     - The study's 96 % at 40 dB-Hz is within one standard error of 95 %, so
+       the fixed-seed test may still fail.
+     - The test's own 40 seeds were run through the model with the
+       test's threshold before the RTL (39 of 40). No further gain was
+       sought.
+     - ``acq_detect``
+   * - QR-4
+     - low
+     - The study compares the new engine at 1 % false alarms with the old one
+       at 0.5 %.
+     - Section 9 compares both at 1 %.
+     - ``make acq-study-final``
+   * - QR-5
+     - low
+     - The quarter cell before hypothesis 0 mixes the splits of 2L - 1 and
+       0, and its difference sum is no split of the quarter replica.
+     - That cell is formed from the whole sums.
+     - Model check of every cell against sample-by-sample sums at
+       ``FIRST = 2L - 3`` (``dv/model/test_acq_model.py``), then
+       ``acq_directed`` (a signal halfway between 2L - 1 and 0)
+   * - QR-6
+     - low
+     - The last hypothesis of a window has no quarter cell, so a signal a
+       quarter chip after it is found 4.6 dB weaker.
+     - None in the engine, because its neighbour is not drained. The
+       specification tells software to extend the window by one.
+     - Not tested
+   * - QR-7
+     - low
+     - A dead front end gives every power 0, and 0 >= 0 sets DETECTED.
+     - DETECTED also needs a main peak above zero.
+     - Model check of an all-zero table (``dv/model/test_acq_model.py``).
+       No directed test with a constant input.

@@ -535,7 +535,8 @@ Offset       Name                Access  Description
 0x03C        ACQ_JOB_BINS        RW      [7:0] BINS, the number of bins
 0x040        ACQ_JOB_HYP         RW      [14:0] FIRST hypothesis, [30:16] COUNT
 0x044        ACQ_JOB_THRESHOLD   RW      [15:0] THRESHOLD, main peak to mean
-                                         power of its bin, unsigned, 2^-8
+                                         power of the rest of its bin,
+                                         unsigned, 2^-8
 0x048        ACQ_JOB_TAG         RW      [15:0] TAG, returned with the result
 0x060        ACQ_RES_STATUS      RO      [0] VALID, [1] DETECTED, [2] ABORTED,
                                          [3] BAND, [4] BOC, [31:16] TAG

@@ -28,7 +28,7 @@ SNAPSHOT_RATE = stimulus.SAMPLE_RATE * 2 / PAIR
 CORRELATORS = 256
 PASS_CYCLES = 16668
 CAPTURE_CYCLES = SNAPSHOT_INPUT * 3
-POWER_SHIFT = 11
+POWER_SHIFT = 12
 CODE_MIN, CODE_MAX = -8, 7
 MAX_GOLD_LENGTH = 16383
 MAX_MEMORY_LENGTH = 10230
@@ -248,6 +248,8 @@ class Result:
     hyp: int = 0
     bin: int = 0
     second_hyp: int = 0
+    quarter: int = 0
+    floor: int = 0
     t0: int = 0
     powers: np.ndarray = field(default=None, repr=False)
 
@@ -257,7 +259,7 @@ class Result:
 
     @property
     def hyp_word(self):
-        return (self.hyp & 0x7FFF) | ((self.bin & 0xFF) << 16)
+        return (self.hyp & 0x7FFF) | ((self.quarter & 1) << 15) | ((self.bin & 0xFF) << 16)
 
 
 def replica_quarters(chips, boc):
@@ -290,20 +292,51 @@ def wipe_off(snap_i, snap_q, word):
     return snap_i * cosine + snap_q * sine, snap_q * cosine - snap_i * sine
 
 
-def powers(job, snap_i, snap_q, chips, split=True):
-    """R(b, h) for every bin and every hypothesis of the job, in processing order.
+def powers(job, snap_i, snap_q, chips, split=True, quarters=True):
+    """R(b, h) and U(b, h) for every bin and hypothesis of the job, in processing order.
 
-    With split False the difference of the partial sums is left out, as a
-    check that a case depends on it.
+    With split False the difference of the partial sums is left out, and with
+    quarters False the quarter cells, as checks that a case depends on them.
     """
-    return power_tables(job, [(snap_i, snap_q)], chips, split)[0]
+    return power_tables(job, [(snap_i, snap_q)], chips, split, quarters=quarters)[0]
 
 
-def power_tables(job, snapshots, chips, split=True, chunk=512):
-    """R(b, h) of one job on each of several snapshots, sharing the replicas."""
-    hyps = hypotheses(job)
-    wraps = wrap_samples(job, hyps)
-    quarters = replica_quarters(chips, job.boc)
+def combine_cells(own, quarter):
+    """R and U from the powers of the own and quarter cells of a window.
+
+    The last hypothesis of a window has no quarter cell.
+    """
+    quarter = np.array(quarter, copy=True)
+    quarter[..., -1] = 0
+    return np.maximum(own, quarter) >> POWER_SHIFT, (quarter > own).astype(np.int64)
+
+
+def cell_power(sums, split):
+    """max(P+, P-) of a cell from its sums [replica][I1, I2, Q1, Q2]."""
+    plus = 0
+    minus = 0
+    for number, (i_one, i_two, q_one, q_two) in enumerate(sums):
+        weight = 2 if number == 0 else 1
+        plus = plus + weight * ((i_one + i_two) ** 2 + (q_one + q_two) ** 2)
+        minus = minus + weight * ((i_one - i_two) ** 2 + (q_one - q_two) ** 2)
+    return np.maximum(plus, minus) if split else plus
+
+
+def power_tables(job, snapshots, chips, split=True, chunk=512, quarters=True):
+    """R(b, h) and U(b, h) of one job on each of several snapshots, sharing the replicas."""
+    tables = []
+    for own, quarter in cell_tables(job, snapshots, chips, split, chunk, quarters):
+        tables.append(combine_cells(own, quarter))
+    return tables
+
+
+def cell_tables(job, snapshots, chips, split=True, chunk=512, quarters=True):
+    """Powers of the own and quarter cells of every bin and hypothesis, on each snapshot.
+
+    The quarter cell of the last hypothesis pairs it with the hypothesis after
+    the window, so a narrower window can be cut from these tables.
+    """
+    replica_tables = replica_quarters(chips, job.boc)
     period = 4 * job.length
     n = np.arange(SNAPSHOT, dtype=np.int64)
 
@@ -317,28 +350,47 @@ def power_tables(job, snapshots, chips, split=True, chunk=512):
     wiped = np.stack(columns, axis=1).astype(np.float64)
     cells = len(snapshots) * job.bins
 
-    result = np.zeros((cells, job.count), dtype=np.int64)
+    own_table = np.zeros((cells, job.count), dtype=np.int64)
+    quarter_table = np.zeros((cells, job.count), dtype=np.int64)
+    beyond = (job.first + np.arange(job.count + 1, dtype=np.int64)) % (2 * job.length)
     for start in range(0, job.count, chunk):
-        part = hyps[start:start + chunk]
+        # One hypothesis past the chunk, the neighbour of its last
+        stop = min(start + chunk, job.count) + 1
+        part = beyond[start:stop]
         quarter = (2 * part[:, None] + n[None, :]) % period
-        first = n[None, :] < wraps[start:start + chunk, None]
-        plus = np.zeros((len(part), cells), dtype=np.int64)
-        minus = np.zeros((len(part), cells), dtype=np.int64)
-        for table in quarters:
+        first = n[None, :] < wrap_samples(job, part)[:, None]
+        sums = []
+        for table in replica_tables:
             replica = table[quarter].astype(np.float64)
             # Sums are integers below 2^22, exact in double precision
             total = np.rint(replica @ wiped).astype(np.int64)
             sum1 = np.rint((replica * first) @ wiped).astype(np.int64)
             sum2 = total - sum1
-            for column in range(2):
-                one = sum1[:, column::2]
-                two = sum2[:, column::2]
-                plus += (one + two) ** 2
-                minus += (one - two) ** 2
-        if not split:
-            minus = plus
-        result[:, start:start + chunk] = (np.maximum(plus, minus) >> POWER_SHIFT).T
-    return [result[index * job.bins:(index + 1) * job.bins] for index in range(len(snapshots))]
+            sums.append([sum1[:, 0::2], sum2[:, 0::2], sum1[:, 1::2], sum2[:, 1::2]])
+
+        size = len(part) - 1
+        own = cell_power([[value[:size] for value in replica] for replica in sums], split)
+        quarter_power = np.zeros_like(own)
+        if job.boc and quarters:
+            pairs = size
+            sine, cosine = sums
+            sine_next = [(value[:pairs] + value[1:pairs + 1] + other[:pairs]
+                          - other[1:pairs + 1]) // 2 for value, other in zip(sine, cosine)]
+            cosine_next = [(value[1:pairs + 1] - value[:pairs] - other[:pairs]
+                            - other[1:pairs + 1]) // 2 for value, other in zip(sine, cosine)]
+
+            # Before hypothesis 0 the whole sums, the second ones zero
+            whole = (part[1:pairs + 1] == 0)[:, None]
+            for shifted in (sine_next, cosine_next):
+                for one, two in ((0, 1), (2, 3)):
+                    shifted[one] = np.where(whole, shifted[one] + shifted[two], shifted[one])
+                    shifted[two] = np.where(whole, 0, shifted[two])
+            quarter_power[:pairs] = cell_power([sine_next, cosine_next], split)
+        own_table[:, start:start + size] = own.T
+        quarter_table[:, start:start + size] = quarter_power.T
+    return [(own_table[index * job.bins:(index + 1) * job.bins],
+             quarter_table[index * job.bins:(index + 1) * job.bins])
+            for index in range(len(snapshots))]
 
 
 def circular_distance(first, second, two_length):
@@ -346,8 +398,14 @@ def circular_distance(first, second, two_length):
     return np.minimum(difference, two_length - difference)
 
 
-def peak_search(job, table, circular=True, any_bin=False):
-    """Main and second peak of R(b, h) laid out as [bin, i].
+def detection(job, main, floor):
+    """Main peak against the rest of its bin, floor being the sum of the whole bin."""
+    rest = int(floor) - int(main)
+    return int(main) > 0 and 256 * (job.count - 1) * int(main) >= job.threshold * rest
+
+
+def peak_search(job, table, flags=None, circular=True, any_bin=False):
+    """Main and second peak of R(b, h) laid out as [bin, i], and the detection.
 
     circular False and any_bin True give wrong variants of the rules, as
     checks that a case tells them apart.
@@ -357,6 +415,9 @@ def peak_search(job, table, circular=True, any_bin=False):
     best_bin, best_index = divmod(flat, job.count)
     main = int(table[best_bin, best_index])
     main_hyp = int(hyps[best_index])
+    quarter = 0 if flags is None else int(flags[best_bin, best_index])
+    floor = int(table[best_bin].sum())
+    detected = detection(job, main, floor)
 
     if circular:
         far = circular_distance(hyps, main_hyp, 2 * job.length) > 2
@@ -368,9 +429,9 @@ def peak_search(job, table, circular=True, any_bin=False):
         flat = int(np.argmax(others))
         other_bin, index = divmod(flat, job.count)
         second = int(others[other_bin, index])
-        detected = 256 * main >= job.threshold * second
         return Result(status=job.status(detected=detected), main=main, second=second,
-                      hyp=main_hyp, bin=best_bin, second_hyp=int(hyps[index]))
+                      hyp=main_hyp, bin=best_bin, second_hyp=int(hyps[index]),
+                      quarter=quarter, floor=floor)
     second = second_hyp = 0
     if far.any():
         row = np.where(far, table[best_bin], -1)
@@ -378,9 +439,9 @@ def peak_search(job, table, circular=True, any_bin=False):
         second = int(row[index])
         second_hyp = int(hyps[index])
 
-    detected = 256 * main >= job.threshold * second
     return Result(status=job.status(detected=detected), main=main, second=second,
-                  hyp=main_hyp, bin=best_bin, second_hyp=second_hyp)
+                  hyp=main_hyp, bin=best_bin, second_hyp=second_hyp, quarter=quarter,
+                  floor=floor)
 
 
 def search(job, snap_i, snap_q, chips, t0=0):
@@ -390,8 +451,8 @@ def search(job, snap_i, snap_q, chips, t0=0):
 def search_many(job, snapshots, chips, starts):
     """Results of one job on each snapshot, the snapshot of start count starts[k] at k."""
     results = []
-    for table, t0 in zip(power_tables(job, snapshots, chips), starts):
-        result = peak_search(job, table)
+    for (table, flags), t0 in zip(power_tables(job, snapshots, chips), starts):
+        result = peak_search(job, table, flags)
         result.t0 = t0
         result.powers = table
         results.append(result)

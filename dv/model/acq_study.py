@@ -166,6 +166,18 @@ def statistics(job, table, true_hyp, true_bin):
 CACHE = {}
 
 
+def engine(job, trial, code, true_hyp, true_bin):
+    """Bit-true result: main to bin mean ratio, detection at the job's threshold, right cell."""
+    snap_i, snap_q = am.snapshot(trial.i_codes, trial.q_codes, am.CAPTURE_OFFSET, job.shift)
+    result = am.search(job, snap_i, snap_q, code.chips)
+    ratio = job.count * result.main / max(result.floor, 1)
+    right = True
+    if true_hyp is not None:
+        offset = abs(((result.hyp - true_hyp) + job.length) % (2 * job.length) - job.length)
+        right = offset <= 1.0 and abs(result.bin - true_bin) <= 1.0
+    return ratio, result.detected, right
+
+
 def run_trial(arguments):
     kind, seed, cn0, final = arguments
     if not CACHE:
@@ -173,15 +185,22 @@ def run_trial(arguments):
         CACHE["code"] = giove.code("l1b")
     case, code = CACHE["case"], CACHE["code"]
     case.CN0 = cn0
-    if kind == "signal":
+    if kind in ("signal", "window"):
         job, trial = case.signal_trial(seed, code)
         true_hyp = trial.true_hypothesis(am.CAPTURE_OFFSET, code.length)
         true_bin = (trial.true_word() - am.signed32(job.doppler)) / am.signed32(job.step)
     else:
         job, trial = case.noise_trial(seed, code)
         true_hyp = true_bin = None
+    if kind.startswith("window"):
+        job.first = 0
+        job.count = 2 * code.length
+        if kind == "window":
+            true_hyp = trial.true_hypothesis(am.CAPTURE_OFFSET, code.length)
+            true_bin = (trial.true_word() - am.signed32(job.doppler)) / am.signed32(job.step)
+        return {"engine": engine(job, trial, code, true_hyp, true_bin)}
+    rows = {"engine": engine(job, trial, code, true_hyp, true_bin)}
     hyps = (job.first + np.arange(job.count + 1, dtype=np.int64)) % (2 * job.length)
-    rows = {}
     for snap_name, decimator, shift in SNAPSHOTS[:1] if final else SNAPSHOTS:
         snap_i, snap_q = snapshot_of(trial, decimator, shift)
         sums = partial_sums(job, snap_i, snap_q, code.chips, hyps)
@@ -210,9 +229,30 @@ def main(argv=None):
     parser.add_argument("--cn0", type=float, nargs="+", default=[40.0, 38.5])
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--final", action="store_true", help="finalists only")
+    parser.add_argument("--window", action="store_true",
+                        help="the engine on every hypothesis of the code, signal trials only")
     args = parser.parse_args(argv)
 
     start = time.time()
+    case = am.load_case(DETECT_CASE)
+    if args.window:
+        with Pool(min(args.jobs, 3)) as pool:
+            noise = run_set(pool, "window noise", range(NOISE_SEED, NOISE_SEED + args.noise),
+                            0.0, True)
+            values = np.sort([row["engine"][0] for row in noise])
+            threshold = float(values[int(np.ceil((1.0 - FALSE_ALARM) * len(values))) - 1])
+            print(f"every hypothesis of the code, five bins: noise-only 99th percentile "
+                  f"{threshold:.3f} on {len(noise)} trials")
+            for cn0 in args.cn0:
+                rows = run_set(pool, "window", range(case.SIGNAL_SEED,
+                                                     case.SIGNAL_SEED + args.signal), cn0, True)
+                right = sum(row["engine"][2] for row in rows)
+                hits = sum(row["engine"][0] > threshold and row["engine"][2] for row in rows)
+                print(f"{cn0:.1f} dB-Hz: main peak in the right cell in {right} of {len(rows)}, "
+                      f"detected there at threshold {threshold:.3f} in {hits} of {len(rows)}, "
+                      f"{time.time() - start:.0f} s")
+        return 0
+
     with Pool(min(args.jobs, 3)) as pool:
         noise = run_set(pool, "noise", range(NOISE_SEED, NOISE_SEED + args.noise), 0.0,
                         args.final)
@@ -225,7 +265,19 @@ def main(argv=None):
     header = f"{'snapshot':<16} {'cells':<32} {'decision':<9} {'threshold':>9}"
     header += "".join(f" {cn0:>5.1f} dB-Hz" for cn0 in args.cn0)
     print(header)
+    fixed = case.THRESHOLD / 256
+    values = np.sort([trial["engine"][0] for trial in noise])
+    line = (f"engine, threshold {fixed:.3f}: noise-only 99th percentile "
+            f"{values[int(np.ceil((1.0 - FALSE_ALARM) * len(values))) - 1]:.3f}, "
+            f"{sum(trial['engine'][1] for trial in noise)} of {len(noise)} noise-only detected")
+    for cn0 in args.cn0:
+        hits = sum(trial["engine"][1] and trial["engine"][2] for trial in signal[cn0])
+        line += f", {hits} of {len(signal[cn0])} at {cn0:.1f} dB-Hz"
+    print(line)
+
     for key in noise[0]:
+        if key == "engine":
+            continue
         for decision in DECISIONS:
             values = np.sort([trial[key][0][decision] for trial in noise])
             threshold = float(values[int(np.ceil((1.0 - FALSE_ALARM) * len(values))) - 1])
@@ -235,7 +287,7 @@ def main(argv=None):
                            for trial in signal[cn0])
                 line += f" {hits:>4}/{len(signal[cn0]):<6}"
             print(line)
-        if key == list(noise[0])[0]:
+        if key == list(noise[0])[1]:
             fixed = sum(trial[key][0]["ratio"] >= 2.0 for trial in noise)
             line = f"{key[0]:<16} {key[1]:<32} {'ratio':<9} {2.0:>9.3f}"
             for cn0 in args.cn0:

@@ -38,7 +38,8 @@ def reference_sin(index):
     return math.floor(6 * math.sin(2 * math.pi * (index + 0.5) / 64) + 0.5)
 
 
-def reference_power(job, chips, snap_i, snap_q, bin_index, hyp):
+def reference_sums(job, chips, snap_i, snap_q, bin_index, hyp):
+    """Partial sums I1, Q1, I2, Q2 of each replica phase, sample by sample."""
     two_length = 2 * job.length
     word = (job.doppler + bin_index * job.step) % 2 ** 32
     wrap = 2 * (two_length - hyp) if hyp > 0 else 4 * job.length
@@ -60,9 +61,37 @@ def reference_power(job, chips, snap_i, snap_q, bin_index, hyp):
                 replica *= 1 - 2 * quarter
             sums[phase][second] += x_i * replica
             sums[phase][second + 1] += x_q * replica
-    plus = sum((s[0] + s[2]) ** 2 + (s[1] + s[3]) ** 2 for s in sums.values())
-    minus = sum((s[0] - s[2]) ** 2 + (s[1] - s[3]) ** 2 for s in sums.values())
-    return max(plus, minus) >> 11
+    return list(sums.values())
+
+
+def reference_cell(sums):
+    plus = minus = 0
+    for number, s in enumerate(sums):
+        weight = 2 if number == 0 else 1
+        plus += weight * ((s[0] + s[2]) ** 2 + (s[1] + s[3]) ** 2)
+        minus += weight * ((s[0] - s[2]) ** 2 + (s[1] - s[3]) ** 2)
+    return max(plus, minus)
+
+
+def reference_power(job, chips, snap_i, snap_q, bin_index, index):
+    """R and U of hypothesis h(index), with the quarter cell formed from h(index + 1)."""
+    hyps = am.hypotheses(job)
+    own_sums = reference_sums(job, chips, snap_i, snap_q, bin_index, int(hyps[index]))
+    own = reference_cell(own_sums)
+    quarter = 0
+    if job.boc and index < job.count - 1:
+        next_sums = reference_sums(job, chips, snap_i, snap_q, bin_index, int(hyps[index + 1]))
+        (sine, cosine), (sine_next, cosine_next) = own_sums, next_sums
+        shifted_sine = [(a + b + c - d) // 2
+                        for a, b, c, d in zip(sine, sine_next, cosine, cosine_next)]
+        shifted_cosine = [(b - a - c - d) // 2
+                          for a, b, c, d in zip(sine, sine_next, cosine, cosine_next)]
+        if hyps[index + 1] == 0:
+            for shifted in (shifted_sine, shifted_cosine):
+                shifted[0], shifted[2] = shifted[0] + shifted[2], 0
+                shifted[1], shifted[3] = shifted[1] + shifted[3], 0
+        quarter = reference_cell([shifted_sine, shifted_cosine])
+    return max(own, quarter) >> 12, int(quarter > own)
 
 
 # ------------------------------------------------------------------------------
@@ -111,11 +140,12 @@ def test_powers():
         two_length = 2 * code.length
         job = am.Job.gold(code, boc=boc, doppler=am.doppler_word(-1234.0),
                           step=am.doppler_word(333.0), bins=2, first=two_length - 3, count=7)
-        table = am.powers(job, snap_i, snap_q, code.chips)
+        table, flags = am.powers(job, snap_i, snap_q, code.chips)
         for bin_index in range(job.bins):
-            for index, hyp in enumerate(am.hypotheses(job)):
-                expected = reference_power(job, code.chips, snap_i, snap_q, bin_index, int(hyp))
-                assert table[bin_index, index] == expected, (name, bin_index, hyp)
+            for index in range(job.count):
+                expected = reference_power(job, code.chips, snap_i, snap_q, bin_index, index)
+                assert (table[bin_index, index], flags[bin_index, index]) == expected, \
+                    (name, bin_index, index)
 
 
 def test_peak_search():
@@ -124,15 +154,29 @@ def test_peak_search():
     assert hyps == [15, 16, 17, 18, 19, 0, 1, 2]
     table = np.array([[5, 9, 1, 1, 1, 1, 4, 3],
                       [9, 2, 2, 8, 3, 3, 7, 7]])
-    result = am.peak_search(job, table)
+    flags = np.zeros_like(table)
+    flags[0, 1] = 1
+    result = am.peak_search(job, table, flags)
 
     # First of equal values in processing order, second three or more away
-    assert (result.main, result.hyp, result.bin) == (9, 16, 0)
-    assert (result.second, result.second_hyp) == (4, 1)
+    assert (result.main, result.hyp, result.bin, result.quarter) == (9, 16, 0, 1)
+    assert (result.second, result.second_hyp, result.floor) == (4, 1, 25)
+    assert result.hyp_word == 16 | 1 << 15
+
+    # Detection on the rest of the bin: 256 * 7 * 9 against 512 times the rest
     assert result.detected
-    table[0, 6] = 5
+    table[0] = [5, 9, 1, 1, 1, 8, 8, 7]
     result = am.peak_search(job, table)
-    assert (result.second, result.second_hyp, result.detected) == (5, 1, False)
+    assert (result.main, result.floor - result.main, result.detected) == (9, 31, True)
+    table[0, 4] = 2
+    result = am.peak_search(job, table)
+    assert (result.main, result.floor - result.main, result.detected) == (9, 32, False)
+
+    # Nothing but zeros, and a single hypothesis
+    job = am.Job(length=10, first=0, count=3, bins=1, threshold=0)
+    assert not am.peak_search(job, np.zeros((1, 3), dtype=np.int64)).detected
+    job = am.Job(length=10, first=0, count=1, bins=1, threshold=0xFFFF)
+    assert am.peak_search(job, np.array([[1]])).detected
 
     # Nothing far enough
     job = am.Job(length=10, first=4, count=5, bins=1, threshold=256)

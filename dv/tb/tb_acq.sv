@@ -334,6 +334,7 @@ module tb_acq;
 
   longint t0;
   int hypothesis;
+  logic quarter;
   int bin;
   bit detected = 1'b0;
 
@@ -429,6 +430,7 @@ module tb_acq;
     t0 = longint'({high, low});
     detected = status[0] && status[1];
     hypothesis = int'(peaks[14:0]);
+    quarter = peaks[15];
     bin = int'(peaks[23:16]);
     $display(
         "result: status %08x main %0d second %0d hypothesis %0d bin %0d second hypothesis %0d T0 %0d",
@@ -443,12 +445,8 @@ module tb_acq;
            tag
            ));
     end
-    if (longint'(main_power) * 256 < longint'(job_word(
-            JOB_THRESHOLD
-        ) & 32'hFFFF) * longint'(second_power)) begin
-      fail($sformatf(
-           "DETECTED with main %0d below the threshold times second %0d", main_power, second_power
-           ));
+    if (main_power < second_power) begin
+      fail($sformatf("main peak %0d below the second peak %0d", main_power, second_power));
     end
     if ({snap_high, snap_low} !== {high, low}) begin
       fail($sformatf(
@@ -569,6 +567,7 @@ module tb_acq;
     t0 = (sample_now / 15 + 2) * 15;
     phase = truth_phase(t0);
     hypothesis = int'($floor(2.0 * phase + 0.5)) % (2 * code_length);
+    quarter = 1'b0;
     bin = 2;
     $display("oracle: T0 %0d hypothesis %0d (truth %.3f chips) bin %0d", t0, hypothesis, phase,
              bin);
@@ -591,6 +590,11 @@ module tb_acq;
 
     read_time(now);
     start = t0 + 15 * (2 * longint'(code_length) - longint'(hypothesis));
+
+    // A quarter cell is 7.5 samples later, taken as 8
+    if (quarter) begin
+      start -= 8;
+    end
     while (start < now + START_MARGIN) begin
       start += code_samples;
     end

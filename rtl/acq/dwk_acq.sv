@@ -138,6 +138,7 @@ module dwk_acq
       ACQ_RES_SECOND: read_value = result_head.second;
       ACQ_RES_HYP: begin
         read_value[14:0]  = result_head.hyp;
+        read_value[15]    = result_head.quarter;
         read_value[23:16] = result_head.bin;
       end
       ACQ_RES_SECOND_HYP: read_value[14:0] = result_head.second_hyp;
@@ -368,6 +369,7 @@ module dwk_acq
   logic               detected;
   logic [POWER_W-1:0] main_power;
   logic [  HYP_W-1:0] main_hyp;
+  logic               main_quarter;
   logic [  BIN_W-1:0] main_bin;
   logic [POWER_W-1:0] second_power;
   logic [  HYP_W-1:0] second_hyp;
@@ -445,6 +447,7 @@ module dwk_acq
               result.main       <= main_power;
               result.second     <= second_power;
               result.hyp        <= main_hyp;
+              result.quarter    <= main_quarter;
               result.bin        <= main_bin;
               result.second_hyp <= second_hyp;
               result.t0         <= snap_t0;
@@ -606,6 +609,7 @@ module dwk_acq
   acq_sums_t                 drained;
   acq_tag_t                  drained_tag;
   logic        [POWER_W-1:0] power;
+  logic                      power_quarter;
   acq_tag_t                  power_tag;
   logic                      search_busy;
 
@@ -650,30 +654,35 @@ module dwk_acq
   );
 
   dwk_acq_power u_power (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .abort    (engine_abort),
-      .sums     (drained),
-      .sums_tag (drained_tag),
-      .power    (power),
-      .power_tag(power_tag)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (engine_abort),
+      .boc          (run_job.boc),
+      .sums         (drained),
+      .sums_tag     (drained_tag),
+      .power        (power),
+      .power_quarter(power_quarter),
+      .power_tag    (power_tag)
   );
 
   dwk_acq_peak u_peak (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (search_start || engine_abort),
-      .two_l       ({run_job.length, 1'b0}),
-      .threshold   (run_job.threshold),
-      .power       (power),
-      .power_tag   (power_tag),
-      .done        (peak_done),
-      .detected    (detected),
-      .main_power  (main_power),
-      .main_hyp    (main_hyp),
-      .main_bin    (main_bin),
-      .second_power(second_power),
-      .second_hyp  (second_hyp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (search_start || engine_abort),
+      .two_l        ({run_job.length, 1'b0}),
+      .threshold    (run_job.threshold),
+      .count        (run_job.count),
+      .power        (power),
+      .power_quarter(power_quarter),
+      .power_tag    (power_tag),
+      .done         (peak_done),
+      .detected     (detected),
+      .main_power   (main_power),
+      .main_hyp     (main_hyp),
+      .main_quarter (main_quarter),
+      .main_bin     (main_bin),
+      .second_power (second_power),
+      .second_hyp   (second_hyp)
   );
 
 endmodule

@@ -11,29 +11,38 @@ module dwk_acq_peak
     input  logic                       clear,
     input  logic     [      HYP_W-1:0] two_l,
     input  logic     [THRESHOLD_W-1:0] threshold,
+    input  logic     [      HYP_W-1:0] count,
     input  logic     [    POWER_W-1:0] power,
+    input  logic                       power_quarter,
     input  acq_tag_t                   power_tag,
     output logic                       done,
     output logic                       detected,
     output logic     [    POWER_W-1:0] main_power,
     output logic     [      HYP_W-1:0] main_hyp,
+    output logic                       main_quarter,
     output logic     [      BIN_W-1:0] main_bin,
     output logic     [    POWER_W-1:0] second_power,
     output logic     [      HYP_W-1:0] second_hyp
 );
 
-  localparam int PRODUCT_W = POWER_W + THRESHOLD_W;
-  localparam int BIT_W = $clog2(THRESHOLD_W);
-  localparam int HALF_W = POWER_W / 2;
-  localparam int COMPARE_W = PRODUCT_W / 2;
-  localparam int LOWER_W = THRESHOLD_W;
+  localparam int STEPS = THRESHOLD_W;
+  localparam int BIT_W = $clog2(STEPS);
+  localparam int FLOOR_PRODUCT_W = FLOOR_W + STEPS;
+  localparam int MAIN_PRODUCT_W = POWER_W + STEPS;
+  localparam int FLOOR_HALF_W = (FLOOR_W + 1) / 2;
+  localparam int MAIN_HALF_W = POWER_W / 2;
+  localparam int FLOOR_LOW_W = 24;
+  localparam int COMPARE_W = 64;
+  localparam int COMPARE_HALF_W = COMPARE_W / 2;
   localparam int THRESHOLD_FRACTION_W = 8;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PEAK_COLLECT,
     PEAK_DISTANCE,
     PEAK_FAR,
     PEAK_SELECT,
+    PEAK_REST,
+    PEAK_REST_HIGH,
     PEAK_ADD_LOW,
     PEAK_ADD_HIGH,
     PEAK_COMPARE_HALVES,
@@ -49,6 +58,7 @@ module dwk_acq_peak
   logic [LIST_SIZE-1:0]              entry_valid;
   logic [LIST_SIZE-1:0][POWER_W-1:0] entry_power;
   logic [LIST_SIZE-1:0][  HYP_W-1:0] entry_hyp;
+  logic [LIST_SIZE-1:0]              entry_quarter;
   logic [LIST_SIZE-1:0]              stays;
 
   always_comb begin
@@ -64,13 +74,15 @@ module dwk_acq_peak
       for (int entry = 0; entry < LIST_SIZE; entry++) begin
         if (!stays[entry]) begin
           if (entry == 0 || stays[entry-1]) begin
-            entry_valid[entry] <= 1'b1;
-            entry_power[entry] <= power;
-            entry_hyp[entry]   <= power_tag.hyp;
+            entry_valid[entry]   <= 1'b1;
+            entry_power[entry]   <= power;
+            entry_hyp[entry]     <= power_tag.hyp;
+            entry_quarter[entry] <= power_quarter;
           end else begin
-            entry_valid[entry] <= entry_valid[entry-1] && !power_tag.bin_first;
-            entry_power[entry] <= entry_power[entry-1];
-            entry_hyp[entry]   <= entry_hyp[entry-1];
+            entry_valid[entry]   <= entry_valid[entry-1] && !power_tag.bin_first;
+            entry_power[entry]   <= entry_power[entry-1];
+            entry_hyp[entry]     <= entry_hyp[entry-1];
+            entry_quarter[entry] <= entry_quarter[entry-1];
           end
         end
       end
@@ -78,58 +90,129 @@ module dwk_acq_peak
   end
 
   // ===========================================================================
-  // Bin end and job end
+  // Sum of the bin's powers
   // ===========================================================================
-  peak_state_e                            state;
-  logic                                   job_last;
-  logic                                   main_valid;
-  logic                                   better;
-  logic        [LIST_SIZE-1:1][HYP_W-1:0] distance;
-  logic        [LIST_SIZE-1:1]            far;
-  logic        [    BIN_W-1:0]            list_bin;
-  logic        [    BIT_W-1:0]            bit_index;
-  logic        [PRODUCT_W-1:0]            product;
-  logic        [PRODUCT_W-1:0]            product_shifted;
-  logic        [   HALF_W-1:0]            low_sum;
-  logic                                   low_carry;
-  logic        [PRODUCT_W-1:0]            scaled_main;
-  logic                                   high_greater;
-  logic                                   high_equal;
-  logic                                   low_not_less;
 
-  // Upper half of the product plus the second peak, then shifted right
-  assign product_shifted = {
-    {1'b0, product[PRODUCT_W-1-:HALF_W]} +
-        {1'b0, threshold[bit_index] ? second_power[POWER_W-1:HALF_W] : HALF_W'(0)} +
-        (HALF_W + 1)'(low_carry),
-    low_sum,
-    product[LOWER_W-1:1]
-  };
-  assign scaled_main = PRODUCT_W'({main_power, THRESHOLD_FRACTION_W'(0)});
+  // Each power is registered first. The low half then takes it, and the high
+  // half its upper bits with the carry one cycle later. The sum has settled
+  // three cycles after the bin's last power, when the bin end reads it.
+  logic [            POWER_W-1:0] floor_power;
+  logic                           floor_valid;
+  logic                           floor_first;
+  logic [        FLOOR_LOW_W-1:0] floor_low;
+  logic [FLOOR_W-FLOOR_LOW_W-1:0] floor_high;
+  logic [POWER_W-FLOOR_LOW_W-1:0] floor_upper;
+  logic                           floor_carry;
+  logic                           floor_restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      state        <= PEAK_COLLECT;
-      job_last     <= 1'b0;
-      main_valid   <= 1'b0;
-      better       <= 1'b0;
-      distance     <= '0;
-      far          <= '0;
-      list_bin     <= '0;
-      bit_index    <= '0;
-      product      <= '0;
-      low_sum      <= '0;
-      low_carry    <= 1'b0;
-      high_greater <= 1'b0;
-      high_equal   <= 1'b0;
-      low_not_less <= 1'b0;
-      done         <= 1'b0;
-      detected     <= 1'b0;
-      main_power   <= '0;
-      main_hyp     <= '0;
-      main_bin     <= '0;
-      second_power <= '0;
-      second_hyp   <= '0;
+      floor_power   <= '0;
+      floor_valid   <= 1'b0;
+      floor_first   <= 1'b0;
+      floor_low     <= '0;
+      floor_high    <= '0;
+      floor_upper   <= '0;
+      floor_carry   <= 1'b0;
+      floor_restart <= 1'b0;
+    end else begin
+      floor_power <= power;
+      floor_valid <= power_tag.valid;
+      floor_first <= power_tag.bin_first;
+      if (floor_valid) begin
+        {floor_carry, floor_low} <= {1'b0, floor_first ? FLOOR_LOW_W'(0) : floor_low} +
+            {1'b0, floor_power[FLOOR_LOW_W-1:0]};
+        floor_upper <= floor_power[POWER_W-1:FLOOR_LOW_W];
+      end else begin
+        floor_carry <= 1'b0;
+        floor_upper <= '0;
+      end
+      floor_restart <= floor_valid && floor_first;
+      floor_high <= (floor_restart ? '0 : floor_high) +
+          (FLOOR_W - FLOOR_LOW_W)'(floor_upper) + (FLOOR_W - FLOOR_LOW_W)'(floor_carry);
+    end
+  end
+
+  // ===========================================================================
+  // Bin end and job end
+  // ===========================================================================
+  peak_state_e                                       state;
+  logic                                              job_last;
+  logic                                              main_valid;
+  logic                                              better;
+  logic        [           LIST_SIZE-1:1][HYP_W-1:0] distance;
+  logic        [           LIST_SIZE-1:1]            far;
+  logic        [               BIN_W-1:0]            list_bin;
+  logic        [             FLOOR_W-1:0]            main_floor;
+  logic        [               BIT_W-1:0]            bit_index;
+  logic        [             FLOOR_W-1:0]            rest;
+  logic                                              rest_borrow;
+  logic        [               STEPS-1:0]            others;
+  logic        [     FLOOR_PRODUCT_W-1:0]            floor_product;
+  logic        [      MAIN_PRODUCT_W-1:0]            main_product;
+  logic        [        FLOOR_HALF_W-1:0]            floor_sum;
+  logic                                              floor_sum_carry;
+  logic        [         MAIN_HALF_W-1:0]            main_sum;
+  logic                                              main_sum_carry;
+  logic        [           COMPARE_W-1:0]            scaled_main;
+  logic        [           COMPARE_W-1:0]            scaled_floor;
+  logic                                              high_greater;
+  logic                                              high_equal;
+  logic                                              low_not_less;
+  logic                                              main_zero;
+
+  // THRESHOLD times the rest of the bin, and COUNT - 1 times the main peak,
+  // least significant multiplier bit first. Each step adds the multiplicand to
+  // the upper part in two halves and shifts right.
+  // The multiplier bits shift through registers, and the upper halves of the
+  // addends are registered with the lower sums, to keep the selects off the
+  // carry chains.
+  logic        [             FLOOR_W-1:0]            floor_addend;
+  logic        [             POWER_W-1:0]            main_addend;
+  logic        [               STEPS-1:0]            threshold_bits;
+  logic        [FLOOR_W-FLOOR_HALF_W-1:0]            floor_upper_addend;
+  logic        [ POWER_W-MAIN_HALF_W-1:0]            main_upper_addend;
+
+  assign floor_addend = threshold_bits[0] ? rest : '0;
+  assign main_addend  = others[0] ? main_power : '0;
+  assign scaled_main  = COMPARE_W'({main_product, THRESHOLD_FRACTION_W'(0)});
+  assign scaled_floor = COMPARE_W'(floor_product);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state              <= PEAK_COLLECT;
+      job_last           <= 1'b0;
+      main_valid         <= 1'b0;
+      better             <= 1'b0;
+      distance           <= '0;
+      far                <= '0;
+      list_bin           <= '0;
+      main_floor         <= '0;
+      bit_index          <= '0;
+      rest               <= '0;
+      rest_borrow        <= 1'b0;
+      others             <= '0;
+      threshold_bits     <= '0;
+      floor_upper_addend <= '0;
+      main_upper_addend  <= '0;
+      floor_product      <= '0;
+      main_product       <= '0;
+      floor_sum          <= '0;
+      floor_sum_carry    <= 1'b0;
+      main_sum           <= '0;
+      main_sum_carry     <= 1'b0;
+      high_greater       <= 1'b0;
+      high_equal         <= 1'b0;
+      low_not_less       <= 1'b0;
+      main_zero          <= 1'b0;
+      done               <= 1'b0;
+      detected           <= 1'b0;
+      main_power         <= '0;
+      main_hyp           <= '0;
+      main_quarter       <= 1'b0;
+      main_bin           <= '0;
+      second_power       <= '0;
+      second_hyp         <= '0;
     end else begin
       done <= 1'b0;
       case (state)
@@ -160,14 +243,14 @@ module dwk_acq_peak
         end
 
         PEAK_SELECT: begin
-          state <= job_last ? PEAK_ADD_LOW : PEAK_COLLECT;
-          bit_index <= '0;
-          product <= '0;
+          state <= job_last ? PEAK_REST : PEAK_COLLECT;
           if (better) begin
             main_valid   <= 1'b1;
             main_power   <= entry_power[0];
             main_hyp     <= entry_hyp[0];
+            main_quarter <= entry_quarter[0];
             main_bin     <= list_bin;
+            main_floor   <= {floor_high, floor_low};
             second_power <= '0;
             second_hyp   <= '0;
             for (int entry = LIST_SIZE - 1; entry >= 1; entry--) begin
@@ -179,32 +262,72 @@ module dwk_acq_peak
           end
         end
 
-        // THRESHOLD times the second peak, least significant bit first. The
-        // upper part takes the second peak in two 16-bit halves and then
-        // shifts right with the lower part.
+        // The main peak leaves the floor, low half first with its borrow
+        PEAK_REST: begin
+          state <= PEAK_REST_HIGH;
+          {rest_borrow, rest[FLOOR_LOW_W-1:0]} <= {1'b0, main_floor[FLOOR_LOW_W-1:0]} -
+              {1'b0, main_power[FLOOR_LOW_W-1:0]};
+        end
+
+        PEAK_REST_HIGH: begin
+          state <= PEAK_ADD_LOW;
+          rest[FLOOR_W-1:FLOOR_LOW_W] <= main_floor[FLOOR_W-1:FLOOR_LOW_W] -
+              (FLOOR_W - FLOOR_LOW_W)'(main_power[POWER_W-1:FLOOR_LOW_W]) -
+              (FLOOR_W - FLOOR_LOW_W)'(rest_borrow);
+          threshold_bits <= threshold;
+          others <= STEPS'(count - 1'b1);
+          main_zero <= main_power == '0;
+          bit_index <= '0;
+          floor_product <= '0;
+          main_product <= '0;
+        end
+
         PEAK_ADD_LOW: begin
           state <= PEAK_ADD_HIGH;
-          {low_carry, low_sum} <= {1'b0, product[LOWER_W+:HALF_W]} +
-              {1'b0, threshold[bit_index] ? second_power[HALF_W-1:0] : HALF_W'(0)};
+          {floor_sum_carry, floor_sum} <=
+              {1'b0, floor_product[FLOOR_PRODUCT_W-FLOOR_W+:FLOOR_HALF_W]} +
+              {1'b0, floor_addend[FLOOR_HALF_W-1:0]};
+          {main_sum_carry, main_sum} <=
+              {1'b0, main_product[MAIN_PRODUCT_W-POWER_W+:MAIN_HALF_W]} +
+              {1'b0, main_addend[MAIN_HALF_W-1:0]};
+          floor_upper_addend <= floor_addend[FLOOR_W-1:FLOOR_HALF_W];
+          main_upper_addend <= main_addend[POWER_W-1:MAIN_HALF_W];
         end
 
         PEAK_ADD_HIGH: begin
-          state     <= (bit_index == BIT_W'(THRESHOLD_W - 1)) ? PEAK_COMPARE_HALVES : PEAK_ADD_LOW;
+          state <= (bit_index == BIT_W'(STEPS - 1)) ? PEAK_COMPARE_HALVES : PEAK_ADD_LOW;
           bit_index <= bit_index + 1'b1;
-          product   <= product_shifted;
+          threshold_bits <= threshold_bits >> 1;
+          others <= others >> 1;
+          floor_product <= {
+            (FLOOR_W - FLOOR_HALF_W + 1)'(floor_product[FLOOR_PRODUCT_W-1-:FLOOR_W-FLOOR_HALF_W]) +
+                (FLOOR_W - FLOOR_HALF_W + 1)'(floor_upper_addend) +
+                (FLOOR_W - FLOOR_HALF_W + 1)'(floor_sum_carry),
+            floor_sum,
+            floor_product[STEPS-1:1]
+          };
+          main_product <= {
+            (POWER_W - MAIN_HALF_W + 1)'(main_product[MAIN_PRODUCT_W-1-:POWER_W-MAIN_HALF_W]) +
+                (POWER_W - MAIN_HALF_W + 1)'(main_upper_addend) +
+                (POWER_W - MAIN_HALF_W + 1)'(main_sum_carry),
+            main_sum,
+            main_product[STEPS-1:1]
+          };
         end
 
-        // 256 times the main peak against the product, in two halves
+        // 256 (COUNT - 1) times the main peak against THRESHOLD times the rest
         PEAK_COMPARE_HALVES: begin
-          state        <= PEAK_COMPARE;
-          high_greater <= scaled_main[PRODUCT_W-1-:COMPARE_W] > product[PRODUCT_W-1-:COMPARE_W];
-          high_equal   <= scaled_main[PRODUCT_W-1-:COMPARE_W] == product[PRODUCT_W-1-:COMPARE_W];
-          low_not_less <= scaled_main[COMPARE_W-1:0] >= product[COMPARE_W-1:0];
+          state <= PEAK_COMPARE;
+          high_greater <= scaled_main[COMPARE_W-1-:COMPARE_HALF_W] >
+              scaled_floor[COMPARE_W-1-:COMPARE_HALF_W];
+          high_equal <= scaled_main[COMPARE_W-1-:COMPARE_HALF_W] ==
+              scaled_floor[COMPARE_W-1-:COMPARE_HALF_W];
+          low_not_less <= scaled_main[COMPARE_HALF_W-1:0] >= scaled_floor[COMPARE_HALF_W-1:0];
         end
 
         PEAK_COMPARE: begin
           state    <= PEAK_COLLECT;
-          detected <= high_greater || (high_equal && low_not_less);
+          detected <= !main_zero && (high_greater || (high_equal && low_not_less));
           done     <= 1'b1;
         end
 

@@ -21,9 +21,9 @@ package dwk_acq_pkg;
   localparam int STEP_W = 2;
   localparam int MAG_W = SUM_W - 1;
   localparam int SQUARE_W = 2 * MAG_W;
-  localparam int POWER_FULL_W = SQUARE_W + 2;
   localparam int POWER_W = 32;
-  localparam int POWER_SHIFT = 11;
+  localparam int POWER_SHIFT = 12;
+  localparam int FLOOR_W = POWER_W + HYP_W;  // sum of a bin's powers
 
   localparam int SAMPLE_CODE_W = 2 * DEC_CODE_W;
   localparam int LANES = 8;
@@ -75,6 +75,7 @@ package dwk_acq_pkg;
     logic [POWER_W-1:0] main;
     logic [POWER_W-1:0] second;
     logic [HYP_W-1:0]   hyp;
+    logic               quarter;
     logic [BIN_W-1:0]   bin;
     logic [HYP_W-1:0]   second_hyp;
     logic [TIME_W-1:0]  t0;

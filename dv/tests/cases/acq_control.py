@@ -396,11 +396,11 @@ def traffic(bench, num_bands):
     bench.capture("capture", bench.job(tag=0xFFFF), bench.trial(0))
     snap = bench.held
 
-    # Powers do not depend on the window, so one table per replica serves every job
+    # Cell powers do not depend on the window, so one table per replica serves every job
     widest = {boc: bench.job(reuse=True, first=2900, count=700, bins=2, boc=boc)
               for boc in (False, True)}
-    tables = {boc: am.powers(job, *am.snapshot(snap[1].i_codes, snap[1].q_codes,
-                                                am.CAPTURE_OFFSET, snap[2]), bench.chips)
+    tables = {boc: am.cell_tables(job, [am.snapshot(snap[1].i_codes, snap[1].q_codes,
+                                                    am.CAPTURE_OFFSET, snap[2])], bench.chips)[0]
               for boc, job in widest.items()}
     script.tally_start()
     tag = 0
@@ -411,8 +411,9 @@ def traffic(bench, num_bands):
                             count=int(rng.integers(1, 300)), bins=int(rng.integers(1, 3)),
                             boc=bool(rng.integers(0, 2)), tag=tag)
             start = job.first - 2900
-            table = tables[job.boc][:job.bins, start:start + job.count]
-            script.tag_result(tag, am.peak_search(job, table))
+            own, quarter = (cells[:job.bins, start:start + job.count]
+                            for cells in tables[job.boc])
+            script.tag_result(tag, am.peak_search(job, *am.combine_cells(own, quarter)))
             bench.write_job(job)
             script.push_any()
             tag += 1

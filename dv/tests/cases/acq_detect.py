@@ -23,14 +23,11 @@ NOISE_SEED = 2000
 TRIALS = 40
 
 # Threshold
-# Near its maximum the power of a noise cell falls off close to exponentially,
-# so the largest of M independent cells exceeds theta times the second largest
-# with a probability of about M^-(theta - 1). The sum and the difference of the
-# partial sums double the cells, and the main peak may fall in any of the B
-# bins, so a noise-only job is detected with a probability of about
-# B * (2M)^-(theta - 1). For M = 256 and B = 5, theta = 2 gives 1%, about 0.4
-# expected detections in 40 noise-only trials.
-THRESHOLD = 2 * 256
+# The main peak is compared with the mean power of its bin. On 1,000 model
+# noise-only trials of this window, drawn from seeds apart from the ones below
+# (make acq-study-final), the 99th percentile of that ratio is 5.63, so 5.75
+# keeps the false-alarm rate under 1 %.
+THRESHOLD = 1472
 
 
 def trial_job(rng, code):
@@ -95,6 +92,8 @@ def build(script, options):
         true_bin = (trial.true_word() - am.signed32(job.doppler)) / am.signed32(job.step)
         print(f"trial {index} seed {trial.seed}: true hyp {true_hyp:.3f} bin {true_bin:.3f}, "
               f"model hyp {expected.hyp} bin {expected.bin} "
-              f"detected {int(expected.detected)} ratio "
+              f"quarter {expected.quarter} detected {int(expected.detected)} floor ratio "
+              f"{(job.count - 1) * expected.main / max(expected.floor - expected.main, 1):.3f} "
+              f"peak ratio "
               f"{expected.main / max(expected.second, 1):.3f}")
     script.summary(am.TRUTH_NOISE if noise else am.TRUTH_SIGNAL, allowed)

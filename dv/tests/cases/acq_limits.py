@@ -33,8 +33,12 @@ def build(script, options):
     memory = am.code_words(giove.code("gps_ca_1").chips[:1000], 7, memory)
     script.code(0, memory)
 
-    # Detection exactly at the threshold and one step above it
-    edge = 256 * held.main // held.second
+    # Detection exactly at the threshold and one step above it, on a window of noise
+    reuse = {**capture.__dict__, "reuse": True}
+    noise_window = am.Job(**{**reuse, "first": 6000})
+    probe = am.search(noise_window, snap_i, snap_q, code.chips)
+    edge = 256 * (noise_window.count - 1) * probe.main // (probe.floor - probe.main)
+    assert 0 < edge < 0xFFFF
     results = []
 
     def add(label, job, chips):
@@ -42,9 +46,8 @@ def build(script, options):
         job.tag = 0x201 + len(results)
         results.append((label, job, am.search(job, snap_i, snap_q, chips)))
 
-    reuse = {**capture.__dict__, "reuse": True}
-    for label, fields in (("threshold_edge", dict(threshold=edge)),
-                          ("threshold_above", dict(threshold=edge + 1)),
+    for label, fields in (("threshold_edge", dict(first=6000, threshold=edge)),
+                          ("threshold_above", dict(first=6000, threshold=edge + 1)),
                           ("threshold_zero", dict(threshold=0)),
                           ("threshold_largest", dict(threshold=0xFFFF))):
         add(label, am.Job(**{**reuse, **fields}), code.chips)
@@ -63,7 +66,8 @@ def build(script, options):
         add(label, am.Job.gold(other, **window, **fields), other.chips)
 
     # Windows, Doppler words and replicas
-    for label, fields in (("no_second_peak", dict(first=6999, count=5)),
+    for label, fields in (("narrow_window", dict(first=6996, count=8, threshold=640)),
+                          ("no_second_peak", dict(first=6999, count=4)),
                           ("one_hypothesis", dict(first=7001, count=1, bins=2)),
                           ("doppler_wrap", dict(doppler=0x7FFF0000, step=0x00020000, bins=3)),
                           ("bins_200", dict(doppler=(held.bin - 199) * capture.step
@@ -86,6 +90,7 @@ def build(script, options):
 
     checks = dict((label, expected) for label, _, expected in results)
     assert checks["threshold_edge"].detected and not checks["threshold_above"].detected
+    assert checks["narrow_window"].detected
     assert checks["no_second_peak"].second == 0 and checks["no_second_peak"].second_hyp == 0
     assert checks["bins_200"].bin == 199 and checks["bins_200"].detected
     assert checks["memory_l1b_last_words"].hyp == held.hyp

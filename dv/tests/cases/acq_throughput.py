@@ -35,16 +35,17 @@ def build(script, options):
     t0 = am.CAPTURE_OFFSET
     two_bins = am.Job.gold(code, reuse=True, doppler=capture.doppler, step=capture.step,
                            bins=2, first=0, count=2 * code.length, tag=3)
-    table = am.powers(two_bins, snap_i, snap_q, chips)
+    table, flags = am.powers(two_bins, snap_i, snap_q, chips)
     one_bin = am.Job(**{**two_bins.__dict__, "bins": 1, "tag": 2})
     previous = capture
-    for job, name, powers in ((one_bin, "one_bin", table[:1]), (two_bins, "two_bins", table)):
+    for job, name, powers, quarters in ((one_bin, "one_bin", table[:1], flags[:1]),
+                                        (two_bins, "two_bins", table, flags)):
         script.job(job, previous)
         script.push()
         script.mark(name)
         script.wait_done(am.job_cycles(job, capture=False))
         script.lap(name)
-        expected = am.peak_search(job, powers)
+        expected = am.peak_search(job, powers, quarters)
         script.result(name, [(0, t0, expected, am.MASK32, True, None)])
         script.pop()
         previous = job

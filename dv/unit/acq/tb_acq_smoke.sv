@@ -245,8 +245,10 @@ module tb_acq_smoke;
     longint unsigned main;
     longint unsigned second;
     int hyp;
+    bit quarter;
     int bin;
     int second_hyp;
+    longint unsigned floor;
     bit detected;
   } expected_t;
 
@@ -269,10 +271,14 @@ module tb_acq_smoke;
     int x_i[ACQ_SNAPSHOT];
     int x_q[ACQ_SNAPSHOT];
     longint unsigned power[];
+    bit quarters[];
     int hyps[];
+    longint cells[][2][2][2];  // hypothesis, replica, part, I/Q
     bit main_set = 1'b0;
-    power  = new[count];
-    hyps   = new[count];
+    power    = new[count];
+    quarters = new[count];
+    hyps     = new[count];
+    cells    = new[count];
     result = '{default: 0};
     for (int bin = 0; bin < bin_total; bin++) begin
       logic [31:0] frequency;
@@ -294,8 +300,6 @@ module tb_acq_smoke;
         int h;
         int wrap;
         longint sums[2][2][2];  // replica, part, I/Q
-        longint plus;
-        longint minus;
         h = (first + i) % (2 * length);
         wrap = (h > 0) ? 2 * (2 * length - h) : 4 * length;
         sums = '{default: 0};
@@ -315,16 +319,38 @@ module tb_acq_smoke;
             sums[1][part][1] += x_q[n] * ((n % 2 == 1) ? -sine : sine);
           end
         end
-        plus  = 0;
-        minus = 0;
-        for (int r = 0; r < 2; r++) begin
-          for (int c = 0; c < 2; c++) begin
-            plus += (sums[r][0][c] + sums[r][1][c]) * (sums[r][0][c] + sums[r][1][c]);
-            minus += (sums[r][0][c] - sums[r][1][c]) * (sums[r][0][c] - sums[r][1][c]);
-          end
-        end
-        power[i] = ((plus > minus) ? plus : minus) >> 11;
+        cells[i] = sums;
         hyps[i]  = h;
+      end
+
+      // Own cell, and for BOC(1,1) the quarter cell from the next hypothesis
+      for (int i = 0; i < count; i++) begin
+        longint unsigned own;
+        longint unsigned late;
+        own = cell_power(cells[i]);
+        late = 0;
+        if (boc && i + 1 < count) begin
+          longint shifted[2][2][2];
+          for (int part = 0; part < 2; part++) begin
+            for (int c = 0; c < 2; c++) begin
+              shifted[0][part][c] = (cells[i][0][part][c] + cells[i+1][0][part][c] +
+                                     cells[i][1][part][c] - cells[i+1][1][part][c]) / 2;
+              shifted[1][part][c] = (cells[i+1][0][part][c] - cells[i][0][part][c] -
+                                     cells[i][1][part][c] - cells[i+1][1][part][c]) / 2;
+            end
+          end
+          if (hyps[i+1] == 0) begin
+            for (int r = 0; r < 2; r++) begin
+              for (int c = 0; c < 2; c++) begin
+                shifted[r][0][c] += shifted[r][1][c];
+                shifted[r][1][c] = 0;
+              end
+            end
+          end
+          late = cell_power(shifted);
+        end
+        power[i]    = ((late > own) ? late : own) >> 12;
+        quarters[i] = late > own;
       end
       // Main peak of the job and second peak of its bin
       for (int i = 0; i < count; i++) begin
@@ -332,7 +358,12 @@ module tb_acq_smoke;
           main_set = 1'b1;
           result.main = power[i];
           result.hyp = hyps[i];
+          result.quarter = quarters[i];
           result.bin = bin;
+          result.floor = 0;
+          for (int i2 = 0; i2 < count; i2++) begin
+            result.floor += power[i2];
+          end
           result.second = 0;
           result.second_hyp = 0;
           begin
@@ -352,8 +383,26 @@ module tb_acq_smoke;
         end
       end
     end
-    result.detected = 256 * result.main >= longint'(threshold) * result.second;
+    result.detected = result.main > 0 && 256 * longint'(count - 1) * result.main >=
+        longint'(threshold) * (result.floor - result.main);
     return result;
+  endfunction
+
+  // Twice the sine power plus the cosine power, the larger of sum and difference
+  function automatic longint unsigned cell_power(longint sums[2][2][2]);
+    longint unsigned plus;
+    longint unsigned minus;
+    plus  = 0;
+    minus = 0;
+    for (int r = 0; r < 2; r++) begin
+      for (int c = 0; c < 2; c++) begin
+        longint weight;
+        weight = (r == 0) ? 2 : 1;
+        plus += weight * (sums[r][0][c] + sums[r][1][c]) * (sums[r][0][c] + sums[r][1][c]);
+        minus += weight * (sums[r][0][c] - sums[r][1][c]) * (sums[r][0][c] - sums[r][1][c]);
+      end
+    end
+    return (plus > minus) ? plus : minus;
   endfunction
 
   // ===========================================================================
@@ -435,6 +484,7 @@ module tb_acq_smoke;
 
   longint unsigned last_main = 0;
   longint unsigned last_second = 0;
+  longint unsigned last_rest = 0;
   bit last_detected = 1'b0;
 
   task automatic check_result(job_t job, int tolerance_hyp, int signal_hyp, int signal_bin,
@@ -480,8 +530,10 @@ module tb_acq_smoke;
       $display("reference: main %0d second %0d hyp %0d bin %0d second hyp %0d detected %0b",
                expected.main, expected.second, expected.hyp, expected.bin, expected.second_hyp,
                expected.detected);
+      last_rest = expected.floor - expected.main;
       if (main != 32'(expected.main) || second != 32'(expected.second) ||
-          hyp[14:0] != 15'(expected.hyp) || hyp[23:16] != 8'(expected.bin) ||
+          hyp[14:0] != 15'(expected.hyp) || hyp[15] != expected.quarter ||
+          hyp[23:16] != 8'(expected.bin) ||
           second_hyp != 32'(expected.second_hyp) || status[1] != expected.detected) begin
         fail("result differs from the reference");
       end
@@ -709,7 +761,7 @@ module tb_acq_smoke;
     // Thresholds on both sides of the detection limit
     begin
       int limit;
-      limit = int'((256 * last_main) / last_second);
+      limit = int'((256 * longint'(job.count - 1) * last_main) / last_rest);
       for (int above = 0; above < 2; above++) begin
         job.threshold = limit + above;
         write_job(job);

@@ -408,12 +408,13 @@ module tb_acq_unit #(
     end
     hit = detected && hyp_error <= 1000 && bin_error <= 1000;
     line = $sformatf(
-        "%s seed %0d: true hyp %0.3f bin %0.3f, reported hyp %0d bin %0d detected %0b, ratio %s",
+        "%s seed %0d: true hyp %0.3f bin %0.3f, reported hyp %0d quarter %0b bin %0d detected %0b, ratio %s",
         label,
         expected.seed,
         real'(expected.true_hyp_milli) / 1000.0,
         real'(expected.true_bin_milli) / 1000.0,
         hyp[14:0],
+        hyp[15],
         hyp[23:16],
         detected,
         ratio_text(
