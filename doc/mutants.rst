@@ -53,7 +53,8 @@ left the table when timing work removed their lines, and M31, M32, M33 and
 M36 were drawn in their place. Rows M34 to M45 were drawn for the
 decimator, the histograms, the acquisition engine and the code SRAM when
 their tests first passed, and M45 replaced M35 when pipelining removed its
-line.
+line. M39 left the table when the quarter-chip cells removed its line from
+the power unit.
 
 .. list-table::
    :header-rows: 1
@@ -263,12 +264,6 @@ line.
      - ``stays[entry] = entry_valid[entry] && entry_power[entry] >= power && !power_tag.bin_first;``
      - ``stays[entry] = entry_valid[entry] || entry_power[entry] >= power && !power_tag.bin_first;``
      - test ``acq_traffic``
-   * - M39
-     - acq
-     - data
-     - ``power_low[side] <= {1'b0, pair_sum[2*side][SPLIT-1:0]} +``
-     - ``power_low[side] <= {1'b0, pair_sum[2*side][SPLIT-1:0]} -``
-     - test ``acq_directed``
    * - M40
      - acq
      - data
