@@ -27,8 +27,8 @@ at most 533,376 cycles per bin.
 For a BOC(1,1) job the power unit also forms, from the sums of two adjacent
 correlators, the cell a quarter chip after each hypothesis, and keeps the
 larger of the two cells. A job is detected when its main peak stands far
-enough above the mean power of its bin. The second peak is reported beside
-it.
+enough above the mean power of the rest of its bin. The second peak is
+reported beside it.
 
 The registers, queues and commands are specified in the interface
 specification (Section 6). This page gives the arithmetic of the search

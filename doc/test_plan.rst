@@ -67,7 +67,8 @@ The features and the tests that cover them are listed below.
      - ``fe``, ``top_hist_s``, ``top_hist_d``, ``top_hist_random_init_d``
    * - Acquisition: throughput (DR-11), detection and noise-only trials
        (DR-9), sign changes in the snapshot (SR-2), peak at the code wrap
-       (SR-6), reuse (DR-8), queues, ABORT, reset, limits, back-to-back jobs
+       (SR-6), reuse (DR-8), queues, ABORT, reset, limits, back-to-back jobs,
+       quarter-chip cells and the held correlator (QR-1 to QR-7)
      - ``acq_throughput``, ``acq_detect``, ``acq_noise``, ``acq_directed``,
        ``acq_directed_gaps``, ``acq_reuse``, ``acq_queue``, ``acq_queue_s``,
        ``acq_results``, ``acq_race``, ``acq_queued``, ``acq_traffic``,

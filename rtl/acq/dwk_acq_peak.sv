@@ -93,43 +93,45 @@ module dwk_acq_peak
   // Sum of the bin's powers
   // ===========================================================================
 
-  // Each power is registered first. The low half then takes it, and the high
-  // half its upper bits with the carry one cycle later. The sum has settled
-  // three cycles after the bin's last power, when the bin end reads it.
-  logic [            POWER_W-1:0] floor_power;
-  logic                           floor_valid;
-  logic                           floor_first;
-  logic [        FLOOR_LOW_W-1:0] floor_low;
-  logic [FLOOR_W-FLOOR_LOW_W-1:0] floor_high;
-  logic [POWER_W-FLOOR_LOW_W-1:0] floor_upper;
-  logic                           floor_carry;
-  logic                           floor_restart;
+  // The sum is kept in three parts of 16, 16 and 15 bits, each one cycle
+  // behind the one below with its carry. It has settled two cycles after the
+  // bin's last power, before the bin end reads it.
+  localparam int FLOOR_PART_W = 16;
+  localparam int FLOOR_TOP_W = FLOOR_W - 2 * FLOOR_PART_W;
+
+  logic [FLOOR_PART_W-1:0] floor_low;
+  logic [FLOOR_PART_W-1:0] floor_middle;
+  logic [ FLOOR_TOP_W-1:0] floor_top;
+  logic [FLOOR_PART_W-1:0] middle_addend;
+  logic                    low_carry;
+  logic                    middle_carry;
+  logic                    middle_restart;
+  logic                    top_restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      floor_power   <= '0;
-      floor_valid   <= 1'b0;
-      floor_first   <= 1'b0;
-      floor_low     <= '0;
-      floor_high    <= '0;
-      floor_upper   <= '0;
-      floor_carry   <= 1'b0;
-      floor_restart <= 1'b0;
+      floor_low      <= '0;
+      floor_middle   <= '0;
+      floor_top      <= '0;
+      middle_addend  <= '0;
+      low_carry      <= 1'b0;
+      middle_carry   <= 1'b0;
+      middle_restart <= 1'b0;
+      top_restart    <= 1'b0;
     end else begin
-      floor_power <= power;
-      floor_valid <= power_tag.valid;
-      floor_first <= power_tag.bin_first;
-      if (floor_valid) begin
-        {floor_carry, floor_low} <= {1'b0, floor_first ? FLOOR_LOW_W'(0) : floor_low} +
-            {1'b0, floor_power[FLOOR_LOW_W-1:0]};
-        floor_upper <= floor_power[POWER_W-1:FLOOR_LOW_W];
+      if (power_tag.valid) begin
+        {low_carry, floor_low} <= {1'b0, power_tag.bin_first ? FLOOR_PART_W'(0) : floor_low} +
+            {1'b0, power[FLOOR_PART_W-1:0]};
+        middle_addend <= power[POWER_W-1:FLOOR_PART_W];
       end else begin
-        floor_carry <= 1'b0;
-        floor_upper <= '0;
+        low_carry     <= 1'b0;
+        middle_addend <= '0;
       end
-      floor_restart <= floor_valid && floor_first;
-      floor_high <= (floor_restart ? '0 : floor_high) +
-          (FLOOR_W - FLOOR_LOW_W)'(floor_upper) + (FLOOR_W - FLOOR_LOW_W)'(floor_carry);
+      middle_restart <= power_tag.valid && power_tag.bin_first;
+      {middle_carry, floor_middle} <= {1'b0, middle_restart ? FLOOR_PART_W'(0) : floor_middle} +
+          {1'b0, middle_addend} + (FLOOR_PART_W + 1)'(low_carry);
+      top_restart <= middle_restart;
+      floor_top <= (top_restart ? '0 : floor_top) + FLOOR_TOP_W'(middle_carry);
     end
   end
 
@@ -250,7 +252,7 @@ module dwk_acq_peak
             main_hyp     <= entry_hyp[0];
             main_quarter <= entry_quarter[0];
             main_bin     <= list_bin;
-            main_floor   <= {floor_high, floor_low};
+            main_floor   <= {floor_top, floor_middle, floor_low};
             second_power <= '0;
             second_hyp   <= '0;
             for (int entry = LIST_SIZE - 1; entry >= 1; entry--) begin
