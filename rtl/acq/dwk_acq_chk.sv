@@ -56,8 +56,8 @@ module dwk_acq_chk #(
   localparam int PASS_SHIFT = 8;
 
   // Final drain of one pass, then the sequence, array and power stages and
-  // the peak search with its 32 steps of the threshold product
-  localparam int END_LIMIT = PASS_HYPS + 80;
+  // the peak search with its 47 steps of the floor product
+  localparam int END_LIMIT = PASS_HYPS + 112;
 
   // ===========================================================================
   // Bookkeeping

@@ -25,12 +25,9 @@ module dwk_acq_peak
     output logic     [      HYP_W-1:0] second_hyp
 );
 
-  localparam int STEPS = THRESHOLD_W;
-  localparam int BIT_W = $clog2(STEPS);
-  localparam int FLOOR_PRODUCT_W = FLOOR_W + STEPS;
-  localparam int MAIN_PRODUCT_W = POWER_W + STEPS;
-  localparam int FLOOR_HALF_W = (FLOOR_W + 1) / 2;
-  localparam int MAIN_HALF_W = POWER_W / 2;
+  localparam int FLOOR_PRODUCT_W = FLOOR_W + THRESHOLD_W;
+  localparam int MAIN_PRODUCT_W = POWER_W + HYP_W;
+  localparam int BIT_COUNT_W = $clog2(FLOOR_W);
   localparam int FLOOR_LOW_W = 24;
   localparam int COMPARE_W = 64;
   localparam int COMPARE_HALF_W = COMPARE_W / 2;
@@ -43,8 +40,7 @@ module dwk_acq_peak
     PEAK_SELECT,
     PEAK_REST,
     PEAK_REST_HIGH,
-    PEAK_ADD_LOW,
-    PEAK_ADD_HIGH,
+    PEAK_MULTIPLY,
     PEAK_COMPARE_HALVES,
     PEAK_COMPARE
   } peak_state_e;
@@ -138,83 +134,70 @@ module dwk_acq_peak
   // ===========================================================================
   // Bin end and job end
   // ===========================================================================
-  peak_state_e                                       state;
-  logic                                              job_last;
-  logic                                              main_valid;
-  logic                                              better;
-  logic        [           LIST_SIZE-1:1][HYP_W-1:0] distance;
-  logic        [           LIST_SIZE-1:1]            far;
-  logic        [               BIN_W-1:0]            list_bin;
-  logic        [             FLOOR_W-1:0]            main_floor;
-  logic        [               BIT_W-1:0]            bit_index;
-  logic        [             FLOOR_W-1:0]            rest;
-  logic                                              rest_borrow;
-  logic        [               STEPS-1:0]            others;
-  logic        [     FLOOR_PRODUCT_W-1:0]            floor_product;
-  logic        [      MAIN_PRODUCT_W-1:0]            main_product;
-  logic        [        FLOOR_HALF_W-1:0]            floor_sum;
-  logic                                              floor_sum_carry;
-  logic        [         MAIN_HALF_W-1:0]            main_sum;
-  logic                                              main_sum_carry;
-  logic        [           COMPARE_W-1:0]            scaled_main;
-  logic        [           COMPARE_W-1:0]            scaled_floor;
-  logic                                              high_greater;
-  logic                                              high_equal;
-  logic                                              low_not_less;
-  logic                                              main_zero;
+  peak_state_e                                  state;
+  logic                                         job_last;
+  logic                                         main_valid;
+  logic                                         better;
+  logic        [      LIST_SIZE-1:1][HYP_W-1:0] distance;
+  logic        [      LIST_SIZE-1:1]            far;
+  logic        [          BIN_W-1:0]            list_bin;
+  logic        [        FLOOR_W-1:0]            main_floor;
+  logic        [    BIT_COUNT_W-1:0]            step;
+  logic        [        FLOOR_W-1:0]            rest_bits;
+  logic                                         rest_borrow;
+  logic        [        POWER_W-1:0]            main_bits;
+  logic        [          HYP_W-1:0]            others;
+  logic        [FLOOR_PRODUCT_W-1:0]            floor_product;
+  logic        [ MAIN_PRODUCT_W-1:0]            main_product;
+  logic        [      COMPARE_W-1:0]            scaled_main;
+  logic        [      COMPARE_W-1:0]            scaled_floor;
+  logic                                         high_greater;
+  logic                                         high_equal;
+  logic                                         low_not_less;
+  logic                                         main_zero;
 
-  // THRESHOLD times the rest of the bin, and COUNT - 1 times the main peak,
-  // least significant multiplier bit first. Each step adds the multiplicand to
-  // the upper part in two halves and shifts right.
-  // The multiplier bits shift through registers, and the upper halves of the
-  // addends are registered with the lower sums, to keep the selects off the
-  // carry chains.
-  logic        [             FLOOR_W-1:0]            floor_addend;
-  logic        [             POWER_W-1:0]            main_addend;
-  logic        [               STEPS-1:0]            threshold_bits;
-  logic        [FLOOR_W-FLOOR_HALF_W-1:0]            floor_upper_addend;
-  logic        [ POWER_W-MAIN_HALF_W-1:0]            main_upper_addend;
+  // THRESHOLD times the rest of the bin, and COUNT - 1 times the main peak.
+  // The short factor is the one added, once per bit of the long one, least
+  // significant bit first, so every step is a 17-bit add.
+  logic        [      THRESHOLD_W:0]            floor_step;
+  logic        [            HYP_W:0]            main_step;
 
-  assign floor_addend = threshold_bits[0] ? rest : '0;
-  assign main_addend  = others[0] ? main_power : '0;
-  assign scaled_main  = COMPARE_W'({main_product, THRESHOLD_FRACTION_W'(0)});
+  assign floor_step = {1'b0, floor_product[FLOOR_PRODUCT_W-1-:THRESHOLD_W]} +
+      {1'b0, rest_bits[0] ? threshold : THRESHOLD_W'(0)};
+  assign main_step = {1'b0, main_product[MAIN_PRODUCT_W-1-:HYP_W]} +
+      {1'b0, main_bits[0] ? others : HYP_W'(0)};
+  assign scaled_main = COMPARE_W'({main_product, THRESHOLD_FRACTION_W'(0)});
   assign scaled_floor = COMPARE_W'(floor_product);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      state              <= PEAK_COLLECT;
-      job_last           <= 1'b0;
-      main_valid         <= 1'b0;
-      better             <= 1'b0;
-      distance           <= '0;
-      far                <= '0;
-      list_bin           <= '0;
-      main_floor         <= '0;
-      bit_index          <= '0;
-      rest               <= '0;
-      rest_borrow        <= 1'b0;
-      others             <= '0;
-      threshold_bits     <= '0;
-      floor_upper_addend <= '0;
-      main_upper_addend  <= '0;
-      floor_product      <= '0;
-      main_product       <= '0;
-      floor_sum          <= '0;
-      floor_sum_carry    <= 1'b0;
-      main_sum           <= '0;
-      main_sum_carry     <= 1'b0;
-      high_greater       <= 1'b0;
-      high_equal         <= 1'b0;
-      low_not_less       <= 1'b0;
-      main_zero          <= 1'b0;
-      done               <= 1'b0;
-      detected           <= 1'b0;
-      main_power         <= '0;
-      main_hyp           <= '0;
-      main_quarter       <= 1'b0;
-      main_bin           <= '0;
-      second_power       <= '0;
-      second_hyp         <= '0;
+      state         <= PEAK_COLLECT;
+      job_last      <= 1'b0;
+      main_valid    <= 1'b0;
+      better        <= 1'b0;
+      distance      <= '0;
+      far           <= '0;
+      list_bin      <= '0;
+      main_floor    <= '0;
+      step          <= '0;
+      rest_bits     <= '0;
+      rest_borrow   <= 1'b0;
+      main_bits     <= '0;
+      others        <= '0;
+      floor_product <= '0;
+      main_product  <= '0;
+      high_greater  <= 1'b0;
+      high_equal    <= 1'b0;
+      low_not_less  <= 1'b0;
+      main_zero     <= 1'b0;
+      done          <= 1'b0;
+      detected      <= 1'b0;
+      main_power    <= '0;
+      main_hyp      <= '0;
+      main_quarter  <= 1'b0;
+      main_bin      <= '0;
+      second_power  <= '0;
+      second_hyp    <= '0;
     end else begin
       done <= 1'b0;
       case (state)
@@ -267,54 +250,33 @@ module dwk_acq_peak
         // The main peak leaves the floor, low half first with its borrow
         PEAK_REST: begin
           state <= PEAK_REST_HIGH;
-          {rest_borrow, rest[FLOOR_LOW_W-1:0]} <= {1'b0, main_floor[FLOOR_LOW_W-1:0]} -
+          {rest_borrow, rest_bits[FLOOR_LOW_W-1:0]} <= {1'b0, main_floor[FLOOR_LOW_W-1:0]} -
               {1'b0, main_power[FLOOR_LOW_W-1:0]};
         end
 
         PEAK_REST_HIGH: begin
-          state <= PEAK_ADD_LOW;
-          rest[FLOOR_W-1:FLOOR_LOW_W] <= main_floor[FLOOR_W-1:FLOOR_LOW_W] -
+          state <= PEAK_MULTIPLY;
+          rest_bits[FLOOR_W-1:FLOOR_LOW_W] <= main_floor[FLOOR_W-1:FLOOR_LOW_W] -
               (FLOOR_W - FLOOR_LOW_W)'(main_power[POWER_W-1:FLOOR_LOW_W]) -
               (FLOOR_W - FLOOR_LOW_W)'(rest_borrow);
-          threshold_bits <= threshold;
-          others <= STEPS'(count - 1'b1);
+          main_bits <= main_power;
+          others <= count - 1'b1;
           main_zero <= main_power == '0;
-          bit_index <= '0;
+          step <= '0;
           floor_product <= '0;
           main_product <= '0;
         end
 
-        PEAK_ADD_LOW: begin
-          state <= PEAK_ADD_HIGH;
-          {floor_sum_carry, floor_sum} <=
-              {1'b0, floor_product[FLOOR_PRODUCT_W-FLOOR_W+:FLOOR_HALF_W]} +
-              {1'b0, floor_addend[FLOOR_HALF_W-1:0]};
-          {main_sum_carry, main_sum} <=
-              {1'b0, main_product[MAIN_PRODUCT_W-POWER_W+:MAIN_HALF_W]} +
-              {1'b0, main_addend[MAIN_HALF_W-1:0]};
-          floor_upper_addend <= floor_addend[FLOOR_W-1:FLOOR_HALF_W];
-          main_upper_addend <= main_addend[POWER_W-1:MAIN_HALF_W];
-        end
-
-        PEAK_ADD_HIGH: begin
-          state <= (bit_index == BIT_W'(STEPS - 1)) ? PEAK_COMPARE_HALVES : PEAK_ADD_LOW;
-          bit_index <= bit_index + 1'b1;
-          threshold_bits <= threshold_bits >> 1;
-          others <= others >> 1;
-          floor_product <= {
-            (FLOOR_W - FLOOR_HALF_W + 1)'(floor_product[FLOOR_PRODUCT_W-1-:FLOOR_W-FLOOR_HALF_W]) +
-                (FLOOR_W - FLOOR_HALF_W + 1)'(floor_upper_addend) +
-                (FLOOR_W - FLOOR_HALF_W + 1)'(floor_sum_carry),
-            floor_sum,
-            floor_product[STEPS-1:1]
-          };
-          main_product <= {
-            (POWER_W - MAIN_HALF_W + 1)'(main_product[MAIN_PRODUCT_W-1-:POWER_W-MAIN_HALF_W]) +
-                (POWER_W - MAIN_HALF_W + 1)'(main_upper_addend) +
-                (POWER_W - MAIN_HALF_W + 1)'(main_sum_carry),
-            main_sum,
-            main_product[STEPS-1:1]
-          };
+        // One bit of the rest per cycle, and of the main peak in the first 32
+        PEAK_MULTIPLY: begin
+          state <= (step == BIT_COUNT_W'(FLOOR_W - 1)) ? PEAK_COMPARE_HALVES : PEAK_MULTIPLY;
+          step <= step + 1'b1;
+          rest_bits <= rest_bits >> 1;
+          floor_product <= {floor_step, floor_product[FLOOR_W-1:1]};
+          if (step < BIT_COUNT_W'(POWER_W)) begin
+            main_bits <= main_bits >> 1;
+            main_product <= {main_step, main_product[POWER_W-1:1]};
+          end
         end
 
         // 256 (COUNT - 1) times the main peak against THRESHOLD times the rest
