@@ -465,12 +465,11 @@ the 40 signal trials, and 33 of them pass a threshold of 7.38.
 Synthesized alone at the slow corner (``make synth-acq``), the engine grew
 from 311,519 cells and 5,905,339 um2 to 337,416 cells and 6,334,118 um2, of
 which 621,073 um2 are SRAM macros before and after. The change adds 25,897
-cells, 4,695 of them registers, and 428,779 um2 (7.3 %), nearly all of it
-the second set of squares in the power unit. In that run the power unit and
+cells, 4,695 of them registers, and 428,779 um2 (7.3 %). In that run the power unit and
 the peak search meet 10.861 ns with 0.41 ns and 0.05 ns to spare.
 
 In the full design of build D (``make synth``, 879,932 cells), the worst path
 ending in the engine (``u_acq``) meets the clock with 0.14 ns to spare, in
-the quarter cell sums of the power unit. Other units' worst paths moved by up
-to 2 ns between runs of the same design, so these margins are those of one
-run each.
+the quarter cell sums of the power unit. The worst paths of units that the
+change does not touch moved by up to 2 ns between runs, so these margins are
+those of one run each.
