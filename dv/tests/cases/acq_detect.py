@@ -23,10 +23,10 @@ NOISE_SEED = 2000
 TRIALS = 40
 
 # Threshold
-# The main peak is compared with the mean power of its bin. On 1,000 model
-# noise-only trials of this window, drawn from seeds apart from the ones below
-# (make acq-study-final), the 99th percentile of that ratio is 5.63, so 5.75
-# keeps the false-alarm rate under 1 %.
+# The main peak is compared with the mean power of the rest of its bin. On
+# 1,000 model noise-only trials of this window, drawn from seeds apart from the
+# ones below (make acq-study-final), the 99th percentile of that ratio is 5.64,
+# and 5.75 detects 10 of them.
 THRESHOLD = 1472
 
 
