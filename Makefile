@@ -98,15 +98,18 @@ coverage:
 endif
 
 # ==============================================================================
-# Studies
+# Model studies
 # ==============================================================================
 
-.PHONY: wipe-study
+# Acquisition detection study
+acq-study:
+	python3 dv/model/acq_study.py --signal 120 --noise 300 --cn0 40 38.5
 
-# Carrier wipe-off against an exact wipe-off at zero Doppler
-wipe-study:
-	@$(call need,python3)
-	python3 dv/model/wipe_study.py
+acq-study-final:
+	python3 dv/model/acq_study.py --final --signal 200 --noise 1000 --cn0 40 38.5
+
+acq-window:
+	python3 dv/model/acq_study.py --window --signal 40 --noise 200 --cn0 40
 
 # ==============================================================================
 # Formal

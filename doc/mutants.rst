@@ -55,6 +55,8 @@ their tests first passed, and M45 replaced M35 when pipelining removed its
 line. M46 was drawn for the time unit, which held one datapath row less than
 the share of Section 5 of the test plan. M31 and M33 left the table when
 the finer carrier wipe-off and the split accumulator add removed their lines.
+M39 left the table when the quarter-chip cells removed its line from the
+power unit.
 
 .. list-table::
    :header-rows: 1
@@ -252,12 +254,6 @@ the finer carrier wipe-off and the split accumulator add removed their lines.
      - ``stays[entry] = entry_valid[entry] && entry_power[entry] >= power && !power_tag.bin_first;``
      - ``stays[entry] = entry_valid[entry] || entry_power[entry] >= power && !power_tag.bin_first;``
      - test ``acq_traffic``
-   * - M39
-     - acq
-     - data
-     - ``power_low[side] <= {1'b0, pair_sum[2*side][SPLIT-1:0]} +``
-     - ``power_low[side] <= {1'b0, pair_sum[2*side][SPLIT-1:0]} -``
-     - test ``acq_directed``
    * - M40
      - acq
      - data
