@@ -56,7 +56,8 @@ line. M46 was drawn for the time unit, which held one datapath row less than
 the share of Section 5 of the test plan. M31 and M33 left the table when
 the finer carrier wipe-off and the split accumulator add removed their lines.
 M39 left the table when the quarter-chip cells removed its line from the
-power unit.
+power unit. M47 and M48 were drawn with ``--kind data`` to restore the data
+shares of the NCO and the acquisition engine.
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +297,18 @@ power unit.
      - ``merge = (stored & ~mask) | (regs.wdata & mask);``
      - ``merge = (stored & mask) | (regs.wdata & mask);``
      - test ``tm``
+   * - M47
+     - nco
+     - data
+     - ``if (chunk < CHUNKS - 1) begin : g_carry``
+     - ``if (chunk < CHUNKS + 1) begin : g_carry``
+     - proof ``M47.eqy``
+   * - M48
+     - acq
+     - data
+     - ``bin <= bin + 1'b1;``
+     - ``bin <= bin - 1'b1;``
+     - test ``acq_directed``
 
 4. Survivors
 ============
@@ -352,3 +365,7 @@ compared as the register unit takes it, that is, only with an acknowledge.
    * - M44
      - test ``code``
      - The fault moves the prompt's last chip, which only shows at a code epoch of a running generator. code_sram drives the code SRAM with no channel running, and code runs the generators through their wraps.
+   * - M47
+     - proof ``formal/mutants/M47.eqy``
+     - The chunks cover the product exactly, so the top chunk is as wide as
+       the others and both forms of its sum are the same add.
