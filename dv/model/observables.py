@@ -1,10 +1,10 @@
 # ==============================================================================
-# observables.py : latched epochs against the band-limited signal model
+# observables.py : latched epochs against the float channel model
 # ==============================================================================
 
 import argparse
 import sys
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -14,6 +14,7 @@ if sys.path and Path(sys.path[0] or ".").resolve() == ROOT / "dv" / "model":
 import numpy as np
 
 from dv.model import chan_model as model
+from dv.model import float_channel as floating
 from dv.model import front_end as fe
 from dv.model import scenario as sc
 from dv.model import signal as stimulus
@@ -63,6 +64,7 @@ class Observed:
     carrier_origin: float
     pilot: object = None
     data: object = None
+    updates: list = field(default_factory=list)
 
     def code(self, sample):
         """True code phase in chips since the start."""
@@ -145,52 +147,86 @@ def latched(record, length):
     return code, model.signed32(cycles) + phase / SCALE
 
 
-def truth_lines(scenario, plan, segment=0):
-    """Float-file lines of the signal truth and the model's errors per channel."""
+def float_channels(scenario, plan):
+    """The floating-point model of every observed channel, on its band's samples,
+    configured from the staging words of its start."""
+    channels = {}
+    for entry in plan:
+        setup = floating.decode(entry.config.words())
+        for code, signal_code in ((setup.pilot, entry.pilot), (setup.data, entry.data)):
+            if signal_code is not None and not np.array_equal(code.chips, signal_code.chips):
+                raise AssertionError(f"band {entry.band} channel {entry.channel}: staged code "
+                                     f"differs from the signal's")
+        in_phase, quadrature = scenario.levels[entry.band]
+        channel = floating.FloatChannel(setup, in_phase, quadrature)
+        for after, config in entry.updates:
+            channel.update_at(after, floating.decode(config.words()))
+        channels[entry.band, entry.channel] = channel
+    return channels
+
+
+def epoch_lines(scenario, plan, segment=0):
+    """Float-file lines of the floating-point model, and per channel the errors of
+    the bit-true latches against it and of both against the signal truth."""
     lines = []
     errors = {}
     block = scenario.block
+    channels = float_channels(scenario, plan)
     for number, epoch in enumerate(scenario.epochs, 1):
         records = block.latch_records(epoch)
         for entry in plan:
-            config = entry.config
-            record = records[entry.band * model.CHANNELS + entry.channel]
-            if epoch < config.start or (record[0] >> 4) & 0x3 != model.RUN:
+            channel = channels[entry.band, entry.channel]
+            if epoch < channel.setup.start:
                 continue
-            length = config.reference().length
-            code = float(entry.code(epoch))
-            carrier = float(entry.carrier(epoch))
+            length = channel.setup.reference.length
+            code, carrier = channel.phases(epoch)
             lines.append(f"{segment} {number} {entry.band} {entry.channel} {length} "
                          f"{int(round(code * SCALE)) & MASK64:016x} "
                          f"{int(round(carrier * SCALE)) & MASK64:016x}")
+            record = records[entry.band * model.CHANNELS + entry.channel]
+            if (record[0] >> 4) & 0x3 != model.RUN:
+                raise AssertionError(f"epoch {number}: band {entry.band} channel "
+                                     f"{entry.channel} not in RUN")
             latched_code, latched_carrier = latched(record, length)
+            true_code = float(entry.code(epoch))
+            true_carrier = float(entry.carrier(epoch))
             errors.setdefault((entry.band, entry.channel), []).append(
-                (epoch, latched_code - code, latched_carrier - carrier))
+                (epoch, latched_code - code, latched_carrier - carrier, code - true_code,
+                 carrier - true_carrier, latched_code - true_code,
+                 latched_carrier - true_carrier))
     return lines, errors
 
 
 def report(plan, errors):
-    """Worst error per channel of the bit-true latches, which the testbench
-    compares word for word with the design's."""
+    """Worst errors per channel: the bit-true latches, which the testbench
+    compares word for word with the design's, against the floating-point model,
+    and both against the signal truth."""
     failing = 0
-    print("band chan  Doppler Hz  rate Hz/s  records  worst code chip  worst carrier cycle")
+    print("Bit-true latches against the floating-point model (the test), and the "
+          "floating-point model and the bit-true latches against the signal truth")
+    print("band chan  Doppler Hz  rate Hz/s  records | model code  model carrier | "
+          "float-truth code  carrier | latch-truth code  carrier")
+    worst = np.zeros(6)
     for entry in plan:
-        rows = errors.get((entry.band, entry.channel), [])
-        if not rows:
+        rows = np.array([row[1:] for row in errors.get((entry.band, entry.channel), [])])
+        if not len(rows):
             continue
-        code = max(abs(row[1]) for row in rows)
-        carrier = max(abs(row[2]) for row in rows)
-        doppler = entry.satellite.doppler + entry.satellite.doppler_rate * \
-            rows[0][0] / sc.SAMPLE_RATE
+        peaks = np.max(np.abs(rows), axis=0)
+        worst = np.maximum(worst, peaks)
+        first = errors[entry.band, entry.channel][0][0]
+        doppler = entry.satellite.doppler + entry.satellite.doppler_rate * first / sc.SAMPLE_RATE
         flag = ""
-        if code > CODE_TOLERANCE or carrier > CARRIER_TOLERANCE:
+        if peaks[0] > CODE_TOLERANCE or peaks[1] > CARRIER_TOLERANCE:
             flag = "  over the limit"
             failing += 1
         print(f"{entry.band:4d} {entry.channel:4d} {doppler:11.1f} "
-              f"{entry.satellite.doppler_rate:10.1f} {len(rows):8d} {code:16.6f} "
-              f"{carrier:20.6f}{flag}")
-    print(f"limits {CODE_TOLERANCE:.6f} chip and {CARRIER_TOLERANCE:.6f} cycle, "
-          f"{failing} channels over them")
+              f"{entry.satellite.doppler_rate:10.1f} {len(rows):8d} | {peaks[0]:10.6f} "
+              f"{peaks[1]:14.6f} | {peaks[2]:16.6f} {peaks[3]:8.6f} | {peaks[4]:16.6f} "
+              f"{peaks[5]:8.6f}{flag}")
+    print(f"worst                                    | {worst[0]:10.6f} {worst[1]:14.6f} | "
+          f"{worst[2]:16.6f} {worst[3]:8.6f} | {worst[4]:16.6f} {worst[5]:8.6f}")
+    print(f"limits {CODE_TOLERANCE:.6f} chip and {CARRIER_TOLERANCE:.6f} cycle against the "
+          f"floating-point model, {failing} channels over them")
     return failing
 
 
@@ -200,7 +236,7 @@ def report(plan, errors):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(
-        description="Write the input files of an observables test and the signal truth.")
+        description="Write the input files of an observables test and the float model's phases.")
     parser.add_argument("case", help="case file under dv/tests/cases")
     parser.add_argument("folder", help="output folder")
     parser.add_argument("--bands", type=int, default=1)
@@ -209,7 +245,7 @@ def main(argv=None):
     case = sc.load_case(args.case)
     scenario = case.build(args.bands)
     scenario.write_files(args.folder)
-    lines, errors = truth_lines(scenario, scenario.observed)
+    lines, errors = epoch_lines(scenario, scenario.observed)
     if not lines:
         raise AssertionError("no running channel at any epoch")
     (Path(args.folder) / FLOAT_FILE).write_text("\n".join(lines) + "\n")

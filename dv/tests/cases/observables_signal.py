@@ -2,6 +2,8 @@
 # observables_signal.py : latched phases of every channel against the signal
 # ==============================================================================
 
+from dataclasses import replace
+
 import numpy as np
 
 from dv.model import chan_model as model
@@ -31,9 +33,9 @@ CODES = (("gps_ca_1", "gps_ca_1"), ("e5aq", "e5ai"))
 SECONDARY = ((25, 10), (100, 20))
 
 # Doppler at sample 0 in Hz and rate in Hz/s. Band 0 channel 6 crosses zero
-# Doppler 50 ms into the run.
+# Doppler 81 ms into the run, among the periodic epochs.
 DOPPLERS = (
-    (-44100.0, -36300.0, -28900.0, -21700.0, -14200.0, -6900.0, -5.0, 7300.0,
+    (-44100.0, -36300.0, -28900.0, -21700.0, -14200.0, -6900.0, -8.1, 7300.0,
      14800.0, 22100.0, 30300.0, 44600.0),
     (-42700.0, -35100.0, -27400.0, -19900.0, -11300.0, -3100.0, 2900.0, 10400.0,
      18700.0, 26500.0, 34900.0, 41800.0),
@@ -52,17 +54,31 @@ AMPLITUDE = 1.2
 # ------------------------------------------------------------------------------
 # One code period per integration (1 ms) on both bands. The channels start
 # with a carrier phase error of 0.02 cycle, 2 Hz of frequency error and a
-# code error of 0.0003 chip, and close every loop at the start. The third-order
-# PLL has gains of 0.2, 0.02 and 0.0008 per update on its phase, frequency and
-# rate states, which place every closed-loop pole within 0.91 with the update
-# delay (about 145 Hz noise bandwidth). The DLLs run at 0.4 Hz and 0.3 Hz with
-# a DLL_SCALE of 0. A wider code loop passes more of the cross-correlation of
-# the other satellites, which at 2 Hz moves band 0 up to 0.003 chip.
+# code error of 0.0003 chip, and close every loop at the start.
+#
+# The carrier loop pulls in wide and then tracks narrow, as a receiver on a
+# LEO bus runs it for carrier phase. For pull-in, the third-order PLL has gains
+# of 0.2, 0.02 and 0.0008 per update on its phase, frequency and rate states,
+# which place every closed-loop pole within 0.91 with the update delay (about
+# 145 Hz noise bandwidth), so the rate state settles on the 100 Hz/s of LEO
+# dynamics within about 40 ms. From TRACK_AT an update commit sets the
+# tracking loop, a third-order PLL of 15 Hz without FLL assist, designed as in
+# the datapath specification. A third-order loop follows a constant Doppler
+# rate without a steady-state error, and 15 Hz keeps the jitter at 45 dB-Hz
+# near 0.003 cycle while passing less of the cross-correlation of the other
+# satellites, which is spread over their Doppler differences. Its slowest
+# poles decay in about 0.35 s, so the tracking loop is still settling from
+# the hand-over during the epochs.
+#
+# The DLLs run at 0.4 Hz and 0.3 Hz with carrier aiding and a DLL_SCALE of 0
+# throughout. A wider code loop passes more of the cross-correlation of the
+# other satellites, which at 2 Hz moves band 0 up to 0.003 chip.
 
 INTEGRATION = 1e-3
 EARLY = (4, 2)
 VERY_EARLY = (8, 4)
 PLL_GAIN = 0.2
+TRACK_BANDWIDTH = 15.0
 DLL_BANDWIDTHS = (0.4, 0.3)
 PHASE_ERROR = 0.02
 FREQUENCY_ERROR = 2.0
@@ -71,16 +87,17 @@ CODE_ERROR = 0.0003
 # ------------------------------------------------------------------------------
 # Time plan
 # ------------------------------------------------------------------------------
-# The last channel starts by sample 50,000, and the periodic epochs begin 40 ms
-# later.
+# The last channel starts by sample 50,000. The tracking loops are committed
+# from 45 ms, and the periodic epochs begin 75 ms after the last start.
 
 PERIOD = 30690
 FIRST_START = 9000
 START_STEP = 460
-FIRST_EPOCH = 50000 + 40 * PERIOD
+STAGING = 41
+TRACK_AT = 45 * PERIOD
+FIRST_EPOCH = 50000 + 75 * PERIOD
 EPOCH_STEP = PERIOD + 1234
 EPOCH_COUNT = 12
-END = FIRST_EPOCH + (EPOCH_COUNT + 6) * PERIOD
 
 
 def carrier_coefficients(gain):
@@ -90,12 +107,16 @@ def carrier_coefficients(gain):
                 pll3=int(round(0.1 * gain ** 3 * scale)))
 
 
-def loop_config(band, gain=PLL_GAIN):
+def loop_config(band, carrier):
     return model.LoopConfig(
         lock_shift=3, carrier_lock_on=int(0.7 * 65536), carrier_lock_off=int(0.5 * 65536),
-        code_lock_on=2000, code_lock_off=1000,
-        **carrier_coefficients(gain),
+        code_lock_on=2000, code_lock_off=1000, **carrier,
         **noisy.code_coefficients(DLL_BANDWIDTHS[band], INTEGRATION, (1, 0, 0), EARLY[band]))
+
+
+def tracking(config):
+    carrier = noisy.carrier_coefficients(TRACK_BANDWIDTH, 0.0, INTEGRATION)
+    return replace(config, loop=replace(config.loop, **carrier))
 
 
 def quiet_partner(name, pilot, states):
@@ -111,7 +132,7 @@ def quiet_partner(name, pilot, states):
     raise AssertionError("no quiet data code")
 
 
-def band_plan(band):
+def band_plan(band, dopplers=DOPPLERS, rates=RATES):
     rng = np.random.default_rng(100 + band)
     setting = BANDS[band]
     pilot_name, data_name = CODES[band]
@@ -124,24 +145,54 @@ def band_plan(band):
         signal = obs.satellite(
             pilot, data, obs.secondary_bits(SECONDARY[band][0], 10 * band + channel),
             obs.secondary_bits(SECONDARY[band][1], 50 + 10 * band + channel),
-            setting["carrier"], setting["chip_rate"], DOPPLERS[band][channel],
-            RATES[band][channel], code_phase=float(rng.uniform(0, 200000)),
+            setting["carrier"], setting["chip_rate"], dopplers[band][channel],
+            rates[band][channel], code_phase=float(rng.uniform(0, 200000)),
             carrier_phase=float(rng.uniform(0, 1)))
         earliest = FIRST_START + (band * model.CHANNELS + channel) * START_STEP
         sign = 1.0 if channel % 2 == 0 else -1.0
         plan.append(obs.observed(
             band, channel, signal, FRONT_ENDS[band], earliest, pilot, data,
-            loop_config(band), EARLY[band], VERY_EARLY[band], code_offset=sign * CODE_ERROR,
+            loop_config(band, carrier_coefficients(PLL_GAIN)), EARLY[band], VERY_EARLY[band], code_offset=sign * CODE_ERROR,
             phase_error=sign * PHASE_ERROR, frequency_error=sign * FREQUENCY_ERROR))
     return plan
 
 
-def build(num_bands):
-    plan = [entry for band in range(num_bands) for entry in band_plan(band)]
+def track(scenario, plan, time):
+    """Commits the tracking loop to every channel, each at the next boundary it
+    can reach, and keeps the commit time with the channel for the float model."""
+    remaining = list(plan)
+    while remaining:
+        candidates = []
+        for entry in remaining:
+            channel = scenario.channel(entry.band, entry.channel)
+            channel.advance(time)
+            boundary = channel.next_boundary()
+            if boundary - time >= STAGING + scenario.slack + 20:
+                candidates.append((boundary, entry.band, entry.channel, entry))
+        if not candidates:
+            time += START_STEP
+            continue
+        boundary, _, _, entry = min(candidates, key=lambda item: item[:3])
+        config = tracking(entry.config)
+        scenario.commit(time, entry.band, entry.channel, model.UPDATE, config)
+        scenario.wait_commit(boundary + 450, entry.band)
+        entry.updates.append((time + STAGING + scenario.slack, config))
+        remaining.remove(entry)
+        time = boundary + 451
+    return time
+
+
+def build(num_bands, channels=None, amplitude=AMPLITUDE, dopplers=DOPPLERS, rates=RATES,
+          track_at=TRACK_AT, first_epoch=FIRST_EPOCH, epoch_step=EPOCH_STEP,
+          epoch_count=EPOCH_COUNT, code_epoch_channel=(0, 6)):
+    """The observed channels, all twelve of each band unless listed per band."""
+    plan = [entry for band in range(num_bands) for entry in band_plan(band, dopplers, rates)
+            if channels is None or entry.channel in channels[band]]
+    end = first_epoch + epoch_count * epoch_step + 6 * PERIOD
     samples = []
     for band in range(num_bands):
         satellites = [entry.satellite for entry in plan if entry.band == band]
-        samples.append(fe.codes(satellites, FRONT_ENDS[band], END + 1000, AMPLITUDE))
+        samples.append(fe.codes(satellites, FRONT_ENDS[band], end + 1000, amplitude))
     scenario = sc.Scenario(num_bands, samples)
 
     # Starts, one commit after the other
@@ -154,24 +205,33 @@ def build(num_bands):
             raise AssertionError(f"commit of band {entry.band} channel {entry.channel} "
                                  f"overruns its start")
 
-    # Periodic epochs after the pull-in, each read after its collection
+    # Periodic epochs, each read after its collection, and the tracking loops
+    # after the pull-in. Epochs that meet the hand-over wait in the FIFO.
     words = 3 + 5 * model.CHANNELS * num_bands
-    scenario.arm_epoch(time + 10, FIRST_EPOCH, EPOCH_STEP, EPOCH_COUNT)
-    for index in range(EPOCH_COUNT):
-        epoch = FIRST_EPOCH + index * EPOCH_STEP
-        time = scenario.read_epoch(epoch + 150, epoch, level=None if index else words)
+    time = scenario.arm_epoch(time + 10, first_epoch, epoch_step, epoch_count)
+    tracked = False
+    for index in range(epoch_count):
+        epoch = first_epoch + index * epoch_step
+        if not tracked and epoch + 150 >= track_at:
+            time = track(scenario, plan, max(time, track_at))
+            tracked = True
+        time = scenario.read_epoch(max(epoch + 150, time), epoch,
+                                   level=None if index else words)
+    if not tracked:
+        time = track(scenario, plan, max(time, track_at))
     time = scenario.stop_epochs(time + 10)
 
-    # One epoch on a code epoch of the zero-crossing channel
-    state = scenario.channel(0, 6)
+    # One epoch on a code epoch of a chosen channel
+    band, index = code_epoch_channel
+    state = scenario.channel(band, index)
     state.advance(time + 1000)
     boundary = state.next_boundary()
     scenario.arm_epoch(time + 10, boundary)
     time = scenario.read_epoch(boundary + 200, boundary, level=words)
-    records = scenario.block.latch_records(boundary)
-    if records[6][1] & 0x3FFF or (records[6][0] >> 4) & 3 != model.RUN:
+    record = scenario.block.latch_records(boundary)[band * model.CHANNELS + index]
+    if record[1] & 0x3FFF or (record[0] >> 4) & 3 != model.RUN:
         raise AssertionError("the code epoch is not latched as chip 0")
 
-    scenario.end(max(END, time + 2000))
+    scenario.end(max(end, time + 2000))
     scenario.observed = plan
     return scenario
