@@ -103,10 +103,11 @@ The features and the tests that cover them are listed below.
    * - Epochs, observables, collection FIFO
      - ``tm``, ``top_epochs_s``, ``top_epochs_d``, ``top_epoch_fifo_s``,
        ``top_epoch_fifo_d``, ``top_epochs_on_tick``
-   * - Observables against the band-limited signal model, 12 and 24
-       channels, a channel crossing zero Doppler, an epoch on a code epoch
-     - ``top_observables_s``, ``top_observables_d`` (known issues, carrier
-       phase)
+   * - Observables against the floating-point channel model, 12 and 24
+       channels, a channel crossing zero Doppler, an epoch on a code epoch,
+       one satellite per band, a channel held at zero Doppler (Section 4)
+     - ``top_observables_s``, ``top_observables_d``,
+       ``top_observables_single_d``, ``top_observables_doppler_zero``
    * - PPS and event tags
      - ``tm``, ``top_pps``, ``top_pps_on_tick``, ``top_events``
    * - Retasking
@@ -166,3 +167,99 @@ A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the
 first of two non-blocking writes from a task in one time step, where the
 language makes the last one take effect.
+
+4. Carrier-Phase Observables
+============================
+
+4.1 Floating-Point Channel Model
+--------------------------------
+
+The latched code and carrier phases are compared with a floating-point model
+of the channel (``dv/model/float_channel.py``), written from the datapath and
+interface specifications. It is configured from the staging words of each
+start and update commit and runs on the front-end codes of its band, so the
+design and the model see the same samples. The model keeps the code phase in
+chips and the carrier phase in cycles since the start sample. Every sample is
+wiped off with the exact carrier ``exp(-j 2 pi theta)`` of the NCO phase, and
+each tap replica is taken at the code phase of that sample, with the tap
+offsets, subcarriers, weights and secondary codes of the specification.
+Correlations are summed in floating point, and an integration ends at the
+sample at which the floating-point code phase reaches the ``K``-th reference
+epoch. The loops of Section 6 of the datapath specification run on the
+four-quadrant (or Costas) angle, the angle difference and the normalized
+early-minus-late ratio, with the programmed coefficients and the register
+units of the states, but with no rounding, truncation or saturation. The words
+of the dump of boundary ``k`` are active from boundary ``k + 1``, and the
+aiding term and the rate clamp are applied exactly. Slews, bump-jumps, open
+loops and memory codes are outside the model, which refuses such a
+configuration.
+
+The generator (``dv/model/observables.py``) writes the model's code and
+carrier phase of every running channel at every epoch, and the testbench
+compares each latched record with them, within 1/1024 chip and 1/256 cycle.
+The difference is what the fixed-point arithmetic, the carrier table and the
+latch timing add. The generator also prints, per channel, the worst error of
+the bit-true latches against the model and of both against the signal truth,
+which includes the loops' response to the signal and to the other satellites.
+``dv/model/test_float_channel.py`` checks the model alone on clean signals.
+
+4.2 Loops
+---------
+
+The observables cases run the loops as a receiver on a LEO bus runs them for
+carrier phase. The channels pull in with a wide loop and are then handed over
+by an update commit to the tracking loop. The settings are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Loop
+     - Pull-in, from the start
+     - Tracking, from 45 ms
+   * - Carrier
+     - Third-order PLL, gains 0.2, 0.02 and 0.0008 per update (about 145 Hz)
+     - Third-order PLL of 15 Hz, coefficients of datapath Section 6.5, no FLL
+   * - Code
+     - DLL of 0.4 Hz (band 0) and 0.3 Hz (band 1), carrier-aided
+     - The same
+
+A third-order PLL follows the constant Doppler rate of LEO dynamics (up to
+100 Hz/s) without a steady-state error, and 15 Hz holds the thermal jitter at
+45 dB-Hz at 0.0035 cycle (0.011 cycle at 145 Hz) while rejecting most of the cross-correlation of
+other satellites, which beats at their Doppler differences. The pull-in loop
+settles the rate state that the start leaves at zero. The carrier-aided DLL
+follows only the code-carrier divergence, so it can stay below 1 Hz. Note
+that the third-order design of Section 6.5 has a pair of poles at
+``(-0.15 +- 0.67j) w``, which decays in about 0.35 s at 15 Hz, so the tracking
+loop still settles from the hand-over during the epochs. This shows in the
+errors against the signal truth, not in the comparison with the model.
+
+4.3 Tests
+---------
+
+The observables tests are listed below. Each epoch latches every channel, and
+every running channel is compared with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Test
+     - Build
+     - Stimulus
+   * - ``top_observables_s``, ``top_observables_d``
+     - S, D
+     - Twelve equal-power satellites per band, LEO Doppler and rates, 13 epochs
+       from 75 ms (band 0 channel 6 crosses zero Doppler at 81 ms) and one on
+       a code epoch
+   * - ``top_observables_single_d``
+     - D
+     - Channel 3 of each band alone at the level of the twelve, the control
+       for the share of the cross-correlation in the errors against the truth
+   * - ``top_observables_doppler_zero``
+     - S
+     - Band 0 channel 6 within 2 Hz of zero Doppler for 127 ms, crossing zero
+       at 63 ms, 22 epochs from 20 ms to 126 ms through pull-in, hand-over and
+       hold
+
