@@ -154,6 +154,11 @@ def decode(words):
 # 2^-24 cycle and 2^-16), so the programmed coefficients apply unchanged, but
 # nothing is rounded, truncated or saturated.
 
+def band_samples(in_phase, quadrature):
+    """Complex samples of a band, shared by its channels."""
+    return np.asarray(in_phase, dtype=np.float64) + 1j * np.asarray(quadrature, dtype=np.float64)
+
+
 @dataclass
 class Integration:
     first: int
@@ -166,12 +171,11 @@ class Integration:
 
 class FloatChannel:
 
-    def __init__(self, setup, in_phase, quadrature):
+    def __init__(self, setup, samples):
         self.check(setup)
         self.setup = setup
         self.updates = []
-        self.samples = np.asarray(in_phase, dtype=np.float64) + \
-            1j * np.asarray(quadrature, dtype=np.float64)
+        self.samples = samples
         low = setup.base_rate - (setup.base_rate >> 7)
         high = setup.base_rate + (setup.base_rate >> 7)
         self.rate_limits = (low / SCALE, high / SCALE)

@@ -151,14 +151,16 @@ def float_channels(scenario, plan):
     """The floating-point model of every observed channel, on its band's samples,
     configured from the staging words of its start."""
     channels = {}
+    samples = {}
     for entry in plan:
         setup = floating.decode(entry.config.words())
         for code, signal_code in ((setup.pilot, entry.pilot), (setup.data, entry.data)):
             if signal_code is not None and not np.array_equal(code.chips, signal_code.chips):
                 raise AssertionError(f"band {entry.band} channel {entry.channel}: staged code "
                                      f"differs from the signal's")
-        in_phase, quadrature = scenario.levels[entry.band]
-        channel = floating.FloatChannel(setup, in_phase, quadrature)
+        if entry.band not in samples:
+            samples[entry.band] = floating.band_samples(*scenario.levels[entry.band])
+        channel = floating.FloatChannel(setup, samples[entry.band])
         for after, config in entry.updates:
             channel.update_at(after, floating.decode(config.words()))
         channels[entry.band, entry.channel] = channel

@@ -103,7 +103,7 @@ def test_exact_start_holds():
                                                        0.25, 0.375)
     setup = floating.decode(staging(code, start, 15000.0, code_frac=0.25, phase=0.375,
                                     pll=pll, dll=dll))
-    channel = floating.FloatChannel(setup, in_phase, quadrature)
+    channel = floating.FloatChannel(setup, floating.band_samples(in_phase, quadrature))
     for sample in range(start, 58 * PERIOD, 7 * PERIOD + 123):
         code_phase, carrier_phase = channel.phases(sample)
         assert abs(code_phase - chips[sample]) < 5e-4, sample
@@ -115,7 +115,7 @@ def test_boundaries_on_epochs():
     code = giove.code("gps_ca_1")
     in_phase, quadrature, _, _ = unquantized(code, 12 * PERIOD, 0, 0.0, 0.0, 0.5, 0.0)
     setup = floating.decode(staging(code, 0, 0.0, code_frac=0.5))
-    channel = floating.FloatChannel(setup, in_phase, quadrature)
+    channel = floating.FloatChannel(setup, floating.band_samples(in_phase, quadrature))
     channel.run(10 * PERIOD)
     for number, entry in enumerate(channel.integrations, 1):
         before = entry.code + entry.rate * (entry.boundary - 1 - entry.first)
@@ -133,7 +133,7 @@ def test_pull_in_with_rate():
     in_phase, quadrature, chips, carrier = unquantized(code, 150 * PERIOD, start, -9000.0,
                                                        100.0, 0.0, 0.1)
     setup = floating.decode(staging(code, start, -9002.0, phase=0.12, pll=pll, dll=dll))
-    channel = floating.FloatChannel(setup, in_phase, quadrature)
+    channel = floating.FloatChannel(setup, floating.band_samples(in_phase, quadrature))
     for sample in range(5 * PERIOD, 148 * PERIOD, 4 * PERIOD):
         code_phase, carrier_phase = channel.phases(sample)
         assert abs(carrier_phase - carrier[sample]) < 0.04, sample
