@@ -1,5 +1,5 @@
 # ==============================================================================
-# observables.py : latched epochs against the float channel model
+# observables.py : latched epochs against the floating-point channel model
 # ==============================================================================
 
 import argparse
@@ -149,7 +149,7 @@ def latched(record, length):
 
 def float_channels(scenario, plan):
     """The floating-point model of every observed channel, on its band's samples,
-    configured from the staging words of its start."""
+    configured from the staging words of its start and its updates."""
     channels = {}
     samples = {}
     for entry in plan:

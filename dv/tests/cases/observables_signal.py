@@ -107,7 +107,10 @@ def carrier_coefficients(gain):
                 pll3=int(round(0.1 * gain ** 3 * scale)))
 
 
-def loop_config(band, carrier):
+def loop_config(band, carrier=None):
+    """Pull-in loop of a band, or the given carrier coefficients with its DLL."""
+    if carrier is None:
+        carrier = carrier_coefficients(PLL_GAIN)
     return model.LoopConfig(
         lock_shift=3, carrier_lock_on=int(0.7 * 65536), carrier_lock_off=int(0.5 * 65536),
         code_lock_on=2000, code_lock_off=1000, **carrier,
@@ -152,7 +155,7 @@ def band_plan(band, dopplers=DOPPLERS, rates=RATES):
         sign = 1.0 if channel % 2 == 0 else -1.0
         plan.append(obs.observed(
             band, channel, signal, FRONT_ENDS[band], earliest, pilot, data,
-            loop_config(band, carrier_coefficients(PLL_GAIN)), EARLY[band], VERY_EARLY[band], code_offset=sign * CODE_ERROR,
+            loop_config(band), EARLY[band], VERY_EARLY[band], code_offset=sign * CODE_ERROR,
             phase_error=sign * PHASE_ERROR, frequency_error=sign * FREQUENCY_ERROR))
     return plan
 
