@@ -140,6 +140,29 @@ def test_pull_in_with_rate():
         assert abs(code_phase - chips[sample]) < 0.002, sample
 
 
+def test_costas_on_data():
+    """A Costas loop on the data prompt holds the carrier through unknown data
+    bits, within half a cycle."""
+    code = giove.code("gps_ca_1")
+    start = 2000
+    pll, dll = loops(15.0, 1.0)
+    in_phase, quadrature, chips, carrier = unquantized(code, 100 * PERIOD, start, 4000.0, 0.0,
+                                                       0.5, 0.2)
+    bits = np.random.default_rng(7).choice((-1.0, 1.0), 6)
+    epoch = start + np.ceil((20 * 1023 - 0.5) * FS / CHIP_RATE)
+    sign = bits[np.clip((np.arange(len(in_phase)) - epoch) // (20 * PERIOD) + 1, 0, 5)
+                .astype(np.int64)]
+    words = staging(code, start, 4000.0, code_frac=0.5, phase=0.2, pll=pll, dll=dll)
+    words[0x48 // 4] = 1 << 16
+    words[0x70 // 4] |= 1 << 2
+    channel = floating.FloatChannel(floating.decode(words),
+                                    floating.band_samples(in_phase * sign, quadrature * sign))
+    for sample in range(start, 98 * PERIOD, 5 * PERIOD + 77):
+        _, carrier_phase = channel.phases(sample)
+        error = (carrier_phase - carrier[sample] + 0.25) % 0.5 - 0.25
+        assert abs(error) < 1e-3, sample
+
+
 if __name__ == "__main__":
     tests = [value for key, value in sorted(globals().items())
              if key.startswith("test_") and callable(value)]
