@@ -250,8 +250,8 @@ every running channel is compared with the model.
      - Stimulus
    * - ``top_observables_s``, ``top_observables_d``
      - S, D
-     - Twelve equal-power satellites per band, LEO Doppler and rates, 13 epochs
-       from 75 ms (band 0 channel 6 crosses zero Doppler at 81 ms) and one on
+     - Twelve equal-power satellites per band, LEO Doppler and rates, 12 epochs
+       from 77 ms (band 0 channel 6 crosses zero Doppler at 81 ms) and one on
        a code epoch
    * - ``top_observables_single_d``
      - D
