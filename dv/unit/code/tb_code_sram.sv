@@ -11,7 +11,6 @@ module tb_code_sram;
 
   localparam int NUM_CHANNELS = 2;
   localparam int GENERATORS = 2 * NUM_CHANNELS;
-  localparam int STORED_W = CODE_WORD_W + CODE_CHECK_W;
   localparam int LATENCY = 4;
   localparam int CLEAR_CYCLES = CODE_WORDS;
   localparam int unsigned CYCLE_LIMIT = 2_000_000;
@@ -29,113 +28,11 @@ module tb_code_sram;
   localparam logic [APB_ADDR_W-1:0] UNDERRUN = CTRL + APB_ADDR_W'(CODE_UNDERRUN);
   localparam logic [APB_ADDR_W-1:0] CLEAR = CTRL + APB_ADDR_W'(CODE_CLEAR);
 
-  // ===========================================================================
-  // Clock, reset and watchdog
-  // ===========================================================================
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int unsigned errors = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors >= 20) begin
-      $fatal(1, "stopped after %0d errors", errors);
-    end
-  endfunction
+  `include "tb_code_harness.svh"
 
   // ===========================================================================
-  // Design
+  // Backdoor
   // ===========================================================================
-
-  dwk_time_if #(.NUM_BANDS(1)) time_bus ();
-  dwk_chan_if #(.NUM_CHANNELS(NUM_CHANNELS)) chan ();
-  dwk_bus_if #(.PORTS(1)) code_regs ();
-  dwk_fill_if #(.NUM_BANDS(1)) fill ();
-  logic ecc_single;
-  logic ecc_double;
-  logic code_underrun;
-
-  dwk_code #(
-      .NUM_BANDS   (1),
-      .BAND        (0),
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_code (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_in      (time_bus),
-      .chan         (chan),
-      .code_regs    (code_regs),
-      .fill         (fill),
-      .ecc_single   (ecc_single),
-      .ecc_double   (ecc_double),
-      .code_underrun(code_underrun)
-  );
-
-  initial begin
-    time_bus.tick = 1'b0;
-    time_bus.t_now = '0;
-    time_bus.phase = '0;
-    time_bus.sample_i = '0;
-    time_bus.sample_q = '0;
-    chan.arm = '0;
-    chan.start = '0;
-    chan.boundary = '0;
-    chan.running = '0;
-    chan.cfg = '0;
-    chan.chip_advance = '0;
-    chan.code_frac = '0;
-    code_regs.req = '0;
-    code_regs.write = 1'b0;
-    code_regs.addr = '0;
-    code_regs.wdata = '0;
-    code_regs.strb = '0;
-    fill.req = '0;
-    fill.addr = '0;
-  end
-
-  // ===========================================================================
-  // Check bits and backdoor
-  // ===========================================================================
-
-  // Columns built from the rule, not from the design's table
-  logic [CODE_CHECK_W-1:0] columns[CODE_WORD_W];
-
-  initial begin
-    int index;
-    index = 0;
-    for (int value = 0; value < 256; value++) begin
-      if ($countones(value) == 3) begin
-        columns[index] = CODE_CHECK_W'(value);
-        index++;
-      end
-    end
-    for (int shift = 0; shift < 8; shift++) begin
-      columns[index+shift] = CODE_CHECK_W'((16'h1F1F << shift) >> 8);
-    end
-  end
-
-  function automatic logic [STORED_W-1:0] stored(input logic [CODE_WORD_W-1:0] data);
-    logic [CODE_CHECK_W-1:0] check;
-    check = '0;
-    for (int index = 0; index < CODE_WORD_W; index++) begin
-      if (data[index]) begin
-        check ^= columns[index];
-      end
-    end
-    return {check, data};
-  endfunction
 
   function automatic logic [STORED_W-1:0] peek(input int word);
     return u_code.u_sram.u_array.g_flops.memory[word];
@@ -162,6 +59,7 @@ module tb_code_sram;
   int unsigned host_waits_in_lock = 0;
   int unsigned host_before_scrub = 0;
   int unsigned scrub_behind_generator = 0;
+  int unsigned host_behind_generator = 0;
   int unsigned writebacks = 0;
   int unsigned scrub_written_at = 0;
   int unsigned first_scrub_at = 0;
@@ -186,6 +84,9 @@ module tb_code_sram;
           && u_code.u_sram.host_addr == u_code.u_sram.scrub_addr) begin
         host_before_scrub++;
       end
+      if (u_code.u_sram.host_req && u_code.u_sram.gen_grant != '0) begin
+        host_behind_generator++;
+      end
       for (int generator = 0; generator < GENERATORS; generator++) begin
         if (u_code.u_sram.scrub_req && u_code.u_sram.gen_grant[generator]
             && u_code.u_sram.gen_addr[generator] == u_code.u_sram.scrub_addr) begin
@@ -196,31 +97,8 @@ module tb_code_sram;
   end
 
   // ===========================================================================
-  // Register bus
+  // Register accesses
   // ===========================================================================
-
-  task automatic bus(input logic write, input logic [APB_ADDR_W-1:0] addr,
-                     input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
-                     output logic [APB_DATA_W-1:0] rdata, output logic err);
-    int wait_cycles;
-    code_regs.req[0] <= 1'b1;
-    code_regs.write  <= write;
-    code_regs.addr   <= addr;
-    code_regs.wdata  <= wdata;
-    code_regs.strb   <= strb;
-    wait_cycles = 0;
-    do begin
-      @(posedge clk);
-      wait_cycles++;
-    end while (!code_regs.ack[0]);
-    rdata = code_regs.rdata[0];
-    err   = code_regs.err[0];
-    code_regs.req[0] <= 1'b0;
-    if (wait_cycles > 32) begin
-      fail($sformatf("access to 0x%05x answered after %0d cycles", addr, wait_cycles));
-    end
-    @(posedge clk);
-  endtask
 
   task automatic expect_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] wdata,
                               input logic [3:0] strb, input logic expected_err);
@@ -728,6 +606,69 @@ module tb_code_sram;
     clear_counts();
   endtask
 
+  // Window reads issued at every offset around an arm of both channels, whose
+  // four generators then fetch two words each ahead of the reads
+  task automatic test_read_behind_generators();
+    logic [APB_DATA_W-1:0] low;
+    logic [APB_DATA_W-1:0] high;
+    dwk_chan_cfg_t [NUM_CHANNELS-1:0] settings;
+    int word;
+    int waits;
+    $display("window reads behind generator fetches");
+    waits = host_behind_generator;
+    for (int index = 0; index < 2 * GENERATORS; index++) begin
+      word = 2000 + index;
+      image[word] = {$urandom, $urandom};
+      poke(word, stored(image[word]));
+    end
+    settings = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      settings[channel].pilot.memory = 1'b1;
+      settings[channel].pilot.base   = CODE_BASE_W'(2000 + 4 * channel);
+      settings[channel].pilot.length = 14'd640;
+      settings[channel].data.memory  = 1'b1;
+      settings[channel].data.base    = CODE_BASE_W'(2002 + 4 * channel);
+      settings[channel].data.length  = 14'd640;
+    end
+    chan.cfg <= settings;
+    for (int offset = 0; offset < 10; offset++) begin
+      word = 1500 + offset;
+      image[word] = {$urandom, $urandom};
+      poke(word, stored(image[word]));
+      @(posedge clk);
+      fork
+        begin
+          chan.arm <= '1;
+          @(posedge clk);
+          chan.arm <= '0;
+        end
+        begin
+          repeat (offset) @(posedge clk);
+          read_reg(WINDOW + APB_ADDR_W'(8 * word), low);
+          read_reg(WINDOW + APB_ADDR_W'(8 * word + 4), high);
+        end
+      join
+      if ({high, low} !== image[word]) begin
+        fail($sformatf("offset %0d: word %0d read %016x, expected %016x", offset, word,
+                       {high, low}, image[word]));
+      end
+      repeat (20) @(posedge clk);
+    end
+    if (u_code.g_channel[0].u_chan.u_pilot.u_mem.first_word !== image[2000]
+        || u_code.g_channel[0].u_chan.u_data.u_mem.first_word !== image[2002]
+        || u_code.g_channel[1].u_chan.u_pilot.u_mem.first_word !== image[2004]
+        || u_code.g_channel[1].u_chan.u_data.u_mem.first_word !== image[2006]) begin
+      fail("generators took a wrong first word behind the window reads");
+    end
+    $display("  %0d cycles of a window read waiting behind a generator grant",
+             host_behind_generator - waits);
+    if (host_behind_generator == waits) begin
+      fail("no window read waited behind a generator fetch");
+    end
+    chan.cfg <= '0;
+    @(posedge clk);
+  endtask
+
   // Counts stop at 0xFFFF
   task automatic test_saturation();
     $display("count saturation");
@@ -835,6 +776,7 @@ module tb_code_sram;
     test_scrub();
     test_write_against_writeback();
     test_scrub_meets_generator();
+    test_read_behind_generators();
     test_saturation();
     test_reset_in_traffic();
     if ($test$plusargs("underrun")) begin
