@@ -1,1 +1,2 @@
++incdir+dv/tb
 dv/tb/tb_acq.sv

@@ -1,2 +1,3 @@
++incdir+dv/tb
 dv/tb/tb_time_checks.sv
 dv/tb/tb_time.sv
