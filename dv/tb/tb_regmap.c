@@ -2,6 +2,7 @@
  * tb_regmap.c : every register as software sees it
  * =========================================================================== */
 
+#include <pthread.h>
 #include <stdarg.h>
 #include <stdint.h>
 #include <stdio.h>
@@ -13,13 +14,82 @@
 /* ===========================================================================
  * Testbench services
  * =========================================================================== */
-extern int tb_apb(int write, int address, int data, int strobes, int *value, int *error,
-                  int *waits);
-extern int tb_wait(int cycles);
-extern int tb_cycles(void);
-extern void tb_error(const char *message);
-extern void tb_note(const char *message);
-extern void tb_strobes(int on);
+
+/* The checks run in a thread of their own and post one command at a time to
+ * the testbench, which serves it from a process of its own and replies.
+ * Either side waits while the other runs, so the order of transfers and waits
+ * is that of a plain call. */
+enum command {
+    COMMAND_APB = 1,
+    COMMAND_WAIT,
+    COMMAND_CYCLES,
+    COMMAND_ERROR,
+    COMMAND_NOTE,
+    COMMAND_STROBES,
+    COMMAND_DONE
+};
+
+static struct {
+    pthread_mutex_t lock;
+    pthread_cond_t changed;
+    int posted;
+    int kind;
+    int arguments[4];
+    int results[3];
+    char text[256];
+} mailbox = {PTHREAD_MUTEX_INITIALIZER, PTHREAD_COND_INITIALIZER};
+
+static void post(int kind, int first, int second, int third, int fourth, const char *text)
+{
+    pthread_mutex_lock(&mailbox.lock);
+    mailbox.kind = kind;
+    mailbox.arguments[0] = first;
+    mailbox.arguments[1] = second;
+    mailbox.arguments[2] = third;
+    mailbox.arguments[3] = fourth;
+    snprintf(mailbox.text, sizeof mailbox.text, "%s", text ? text : "");
+    mailbox.posted = 1;
+    pthread_cond_broadcast(&mailbox.changed);
+    while (mailbox.posted) {
+        pthread_cond_wait(&mailbox.changed, &mailbox.lock);
+    }
+    pthread_mutex_unlock(&mailbox.lock);
+}
+
+static void tb_apb(int write, int address, int data, int strobes, int *value, int *error,
+                   int *waits)
+{
+    post(COMMAND_APB, write, address, data, strobes, NULL);
+    *value = mailbox.results[0];
+    *error = mailbox.results[1];
+    *waits = mailbox.results[2];
+}
+
+static void tb_wait(int cycles)
+{
+    post(COMMAND_WAIT, cycles, 0, 0, 0, NULL);
+}
+
+static int tb_cycles(void)
+{
+    post(COMMAND_CYCLES, 0, 0, 0, 0, NULL);
+    return mailbox.results[0];
+}
+
+static void tb_error(const char *message)
+{
+    post(COMMAND_ERROR, 0, 0, 0, 0, message);
+}
+
+static void tb_note(const char *message)
+{
+    post(COMMAND_NOTE, 0, 0, 0, 0, message);
+}
+
+static void tb_strobes(int on)
+{
+    post(COMMAND_STROBES, on, 0, 0, 0, NULL);
+}
 
 #define BLOCK_CORE 1
 #define BLOCK_HIST 2
@@ -37,6 +107,7 @@ enum server { LOCAL, FORWARDED };
 
 static int transfers;
 static int bands;
+static int chosen_blocks;
 static uint32_t random_state;
 
 static void fail(const char *format, ...)
@@ -927,16 +998,15 @@ static void check_code(void)
 /* ===========================================================================
  * Entry
  * =========================================================================== */
-int regmap_run(int band_count, int blocks, int seed, int *count)
+static void *run_checks(void *unused)
 {
-    bands = band_count;
-    random_state = (uint32_t)seed | 1u;
+    (void)unused;
     transfers = 0;
 
-    if (blocks & BLOCK_CODE) {
+    if (chosen_blocks & BLOCK_CODE) {
         check_code_clear();
     }
-    if (blocks & BLOCK_CORE) {
+    if (chosen_blocks & BLOCK_CORE) {
         check_global();
         check_time();
         for (int band = 0; band < bands; band++) {
@@ -957,15 +1027,61 @@ int regmap_run(int band_count, int blocks, int seed, int *count)
         }
         tb_strobes(0);
     }
-    if (blocks & BLOCK_HIST) {
+    if (chosen_blocks & BLOCK_HIST) {
         check_hist();
     }
-    if (blocks & BLOCK_ACQ) {
+    if (chosen_blocks & BLOCK_ACQ) {
         check_acq();
     }
-    if (blocks & BLOCK_CODE) {
+    if (chosen_blocks & BLOCK_CODE) {
         check_code();
     }
-    *count = transfers;
+    post(COMMAND_DONE, transfers, 0, 0, 0, NULL);
+    return NULL;
+}
+
+/* ===========================================================================
+ * Mailbox, testbench side
+ * =========================================================================== */
+int regmap_start(int band_count, int blocks, int seed)
+{
+    pthread_t thread;
+    bands = band_count;
+    chosen_blocks = blocks;
+    random_state = (uint32_t)seed | 1u;
+    if (pthread_create(&thread, NULL, run_checks, NULL) != 0) {
+        return 1;
+    }
+    pthread_detach(thread);
     return 0;
+}
+
+int regmap_next(int *first, int *second, int *third, int *fourth)
+{
+    pthread_mutex_lock(&mailbox.lock);
+    while (!mailbox.posted) {
+        pthread_cond_wait(&mailbox.changed, &mailbox.lock);
+    }
+    *first = mailbox.arguments[0];
+    *second = mailbox.arguments[1];
+    *third = mailbox.arguments[2];
+    *fourth = mailbox.arguments[3];
+    pthread_mutex_unlock(&mailbox.lock);
+    return mailbox.kind;
+}
+
+const char *regmap_text(void)
+{
+    return mailbox.text;
+}
+
+void regmap_reply(int first, int second, int third)
+{
+    pthread_mutex_lock(&mailbox.lock);
+    mailbox.results[0] = first;
+    mailbox.results[1] = second;
+    mailbox.results[2] = third;
+    mailbox.posted = 0;
+    pthread_cond_broadcast(&mailbox.changed);
+    pthread_mutex_unlock(&mailbox.lock);
 }

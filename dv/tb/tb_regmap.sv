@@ -42,25 +42,39 @@ module tb_regmap;
   end
 
   // ===========================================================================
-  // Services exported to the C side
+  // Services for the C side
   // ===========================================================================
 
-  export "DPI-C" task tb_apb;
-  export "DPI-C" task tb_wait;
-  export "DPI-C" function tb_cycles;
-  export "DPI-C" function tb_error;
-  export "DPI-C" function tb_note;
-  export "DPI-C" function tb_strobes;
-  import "DPI-C" context task regmap_run(
-    input  int bands,
-    input  int blocks,
-    input  int seed,
-    output int transfers
+  // Commands of the mailbox, numbered as in tb_regmap.c
+  localparam int COMMAND_APB = 1;
+  localparam int COMMAND_WAIT = 2;
+  localparam int COMMAND_CYCLES = 3;
+  localparam int COMMAND_ERROR = 4;
+  localparam int COMMAND_NOTE = 5;
+  localparam int COMMAND_STROBES = 6;
+  localparam int COMMAND_DONE = 7;
+
+  import "DPI-C" function int regmap_start(
+    input int bands,
+    input int blocks,
+    input int seed
+  );
+  import "DPI-C" function int regmap_next(
+    output int first,
+    output int second,
+    output int third,
+    output int fourth
+  );
+  import "DPI-C" function string regmap_text();
+  import "DPI-C" function void regmap_reply(
+    input int first,
+    input int second,
+    input int third
   );
 
   // One APB4 transfer, the wait states returned in waits
-  task automatic tb_apb(input int write, input int address, input int data, input int strobes,
-                        output int value, output int error, output int waits);
+  task automatic apb(input int write, input int address, input int data, input int strobes,
+                     output int value, output int error, output int waits);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write[0];
@@ -104,27 +118,47 @@ module tb_regmap;
     end
   end
 
-  function automatic void tb_strobes(input int on);
-    strobes_on = on != 0;
-  endfunction
-
-  task automatic tb_wait(input int cycles);
-    repeat (cycles) @(posedge clk);
+  // Serves the commands of the C side until it is done
+  task automatic serve(output int transfers);
+    int kind;
+    int arguments[4];
+    int value;
+    int error;
+    int waits;
+    forever begin
+      kind = regmap_next(arguments[0], arguments[1], arguments[2], arguments[3]);
+      case (kind)
+        COMMAND_APB: begin
+          apb(arguments[0], arguments[1], arguments[2], arguments[3], value, error, waits);
+          regmap_reply(value, error, waits);
+        end
+        COMMAND_WAIT: begin
+          repeat (arguments[0]) @(posedge clk);
+          regmap_reply(0, 0, 0);
+        end
+        COMMAND_CYCLES: regmap_reply(int'(cycle - reset_cycle), 0, 0);
+        COMMAND_ERROR: begin
+          errors++;
+          $error("%s", regmap_text());
+          regmap_reply(0, 0, 0);
+        end
+        COMMAND_NOTE: begin
+          $display("%s", regmap_text());
+          regmap_reply(0, 0, 0);
+        end
+        COMMAND_STROBES: begin
+          strobes_on = arguments[0] != 0;
+          regmap_reply(0, 0, 0);
+        end
+        COMMAND_DONE: begin
+          transfers = arguments[0];
+          regmap_reply(0, 0, 0);
+          return;
+        end
+        default: $fatal(1, "unknown command %0d from the register checks", kind);
+      endcase
+    end
   endtask
-
-  // Cycles since rst_n rose
-  function automatic int tb_cycles();
-    return int'(cycle - reset_cycle);
-  endfunction
-
-  function automatic void tb_error(input string message);
-    errors++;
-    $error("%s", message);
-  endfunction
-
-  function automatic void tb_note(input string message);
-    $display("%s", message);
-  endfunction
 
   // ===========================================================================
   // Run
@@ -157,7 +191,10 @@ module tb_regmap;
     @(posedge clk);
     reset_cycle = cycle;
 
-    regmap_run(NUM_BANDS, blocks, $urandom, transfers);
+    if (regmap_start(NUM_BANDS, blocks, $urandom) != 0) begin
+      $fatal(1, "the register checks did not start");
+    end
+    serve(transfers);
     $display("%0d transfers, %0d errors, %0d cycles", transfers, errors, cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
