@@ -188,6 +188,11 @@ module tb_acq;
     return phase - real'(code_length) * $floor(phase / real'(code_length));
   endfunction
 
+  // Absolute value, as $abs is not standard
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
   // Signed distance a - b in chips, wrapped to half the code length
   function automatic real wrapped(real a, real b);
     real difference = a - b;
@@ -439,7 +444,7 @@ module tb_acq;
     $display(
         "truth at T0: code phase %.3f chips (hypothesis %.2f), Doppler %.1f Hz; result %.1f chips, %.1f Hz",
         phase, 2.0 * phase, truth_doppler, real'(hypothesis) / 2.0, bin_hertz);
-    if ($abs(wrapped(real'(hypothesis) / 2.0, phase)) > 0.5) begin
+    if (magnitude(wrapped(real'(hypothesis) / 2.0, phase)) > 0.5) begin
       fail($sformatf(
            "hypothesis %0d is %.3f chips from the truth %.3f",
            hypothesis,
@@ -449,7 +454,7 @@ module tb_acq;
            phase
            ));
     end
-    if ($abs(bin_hertz - truth_doppler) > $abs(step_hertz)) begin
+    if (magnitude(bin_hertz - truth_doppler) > magnitude(step_hertz)) begin
       fail($sformatf(
            "bin %0d at %.1f Hz is more than one bin from the truth %.1f Hz",
            bin,
@@ -671,7 +676,7 @@ module tb_acq;
       begin
         real error = wrapped(0.0, truth_phase(longint'({words[14], words[13]})));
         code_error += error;
-        code_error_peak = $abs(error) > code_error_peak ? $abs(error) : code_error_peak;
+        code_error_peak = magnitude(error) > code_error_peak ? magnitude(error) : code_error_peak;
       end
       carrier_hertz += real'($signed(words[15])) / TWO_32 * SAMPLE_RATE;
       dumps++;
@@ -706,11 +711,11 @@ module tb_acq;
     if (in_phase < 10.0 * quadrature) begin
       fail($sformatf("prompt I power %.3g not ten times its Q power %.3g", in_phase, quadrature));
     end
-    if ($abs(code_error) > CODE_LIMIT) begin
+    if (magnitude(code_error) > CODE_LIMIT) begin
       fail($sformatf(
            "code error %.4f chip at the boundaries, more than %.2f", code_error, CODE_LIMIT));
     end
-    if ($abs(carrier_hertz - truth_doppler) > CARRIER_LIMIT) begin
+    if (magnitude(carrier_hertz - truth_doppler) > CARRIER_LIMIT) begin
       fail($sformatf("carrier %.2f Hz, truth %.2f Hz", carrier_hertz, truth_doppler));
     end
   endtask
