@@ -1043,6 +1043,12 @@ static void *run_checks(void *unused)
 /* ===========================================================================
  * Mailbox, testbench side
  * =========================================================================== */
+
+/* Verilator compiles this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 int regmap_start(int band_count, int blocks, int seed)
 {
     pthread_t thread;
@@ -1085,3 +1091,7 @@ void regmap_reply(int first, int second, int third)
     pthread_cond_broadcast(&mailbox.changed);
     pthread_mutex_unlock(&mailbox.lock);
 }
+
+#ifdef __cplusplus
+}
+#endif
