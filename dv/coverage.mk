@@ -6,11 +6,9 @@ COVERAGE_SCRIPT := dv/coverage/coverage.py
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 COVERAGE_TARGET := 90
 
-# Rows of the test list, one or more for each testbench top, chosen to keep
-# the target near a quarter of an hour on two cores. Left out are the register
-# map testbench, because Verilator refuses timing controls in DPI-exported
-# tasks, the acquisition hand-over testbench, whose passing row runs 23 million
-# cycles, and the histogram testbench, whose rows are known issues.
+# Rows of the test list, one or more for each testbench top. The acquisition
+# hand-over rows run 23 million cycles, so the job alone (top_acq_t0_race_s)
+# stands in for them, as the test plan explains.
 COVERAGE_TESTS ?= \
   common \
   fe \
@@ -26,7 +24,18 @@ COVERAGE_TESTS ?= \
   acq_queue \
   top_all_channels_d \
   top_errors_reset \
-  top_epoch_fifo_d
+  top_epoch_fifo_d \
+  top_regmap_s \
+  top_regmap_d \
+  top_regmap_hist_s \
+  top_regmap_hist_d \
+  top_regmap_acq_s \
+  top_regmap_acq_d \
+  top_regmap_code_s \
+  top_regmap_code_d \
+  top_hist_s \
+  top_hist_d \
+  top_acq_t0_race_s
 
 coverage:
 	@$(call need,verilator)
