@@ -53,8 +53,9 @@ The features and the tests that cover them are listed below.
      - ``top_memory_track``, ``top_memory_short``, ``top_memory_rewrite``
    * - Code SRAM: clear, window, registers, single and double flips on every
        bit, scrub write-back, window write against a scrub write-back, scrub
-       read against a generator read of the same word, acquisition port,
-       count saturation, underrun flags, reset in traffic
+       read against a generator read of the same word, window reads waiting
+       behind generator fetches, acquisition port, count saturation, underrun
+       flags, reset in traffic
      - ``code_sram``, ``code_sram_seed2``, ``code_sram_random_init``,
        ``code_sram_underrun``, ``code_memory_scrub``,
        ``code_memory_random_init``, ``make formal`` (``sram``),
@@ -155,12 +156,68 @@ exclusion. Note that Verilator never counts the line point of a case item
 that returns from a function (the angle table of ``dwk_trk_cordic``), so
 those points stay uncovered in the figures.
 
-The register map testbench is not run, because Verilator refuses timing
-controls inside DPI-exported tasks. The acquisition hand-over testbench is not
-run to keep the target near a quarter of an hour, because its passing row
-takes 23 million cycles. The histogram rows and the ``random-init`` variants
-are not run either, the first to keep the run time and the second because the
+Every top-level testbench has rows in the set. The register map checks of
+``dv/tb/tb_regmap.c`` run in a thread of their own and post each transfer,
+wait and message to a mailbox that a process of the testbench serves, because
+Verilator refuses timing controls inside DPI-exported tasks. Transfers and
+waits keep the order and cycles of a direct call.
+
+The acquisition hand-over rows (``top_acq_handover_s``, ``top_handover_s``
+and ``top_acq_boc_s``) run about 24 million cycles each, which took 37
+minutes of processor time for ``top_acq_handover_s`` in Verilator with
+coverage. ``top_acq_t0_race_s``, a job of the same testbench without the
+hand-over, stands in for them. That run of ``top_acq_handover_s`` passed and
+reached no line or branch point of the RTL that the rows of the set miss. The
+points that it adds to the job (the start commit, tracking and dumps) are all
+reached by the other rows. ``top_handover_s`` and ``top_acq_boc_s`` were not
+run with coverage. The ``random-init`` variants are not run, because the
 random start state is an option of the simulator.
+
+The cover points are the cover properties of the checkers, listed below with
+the rows of the set that reach them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - Cover property (``dwk_code_sram_chk``)
+     - Event
+     - Rows
+   * - ``c_scrub_meets_generator``
+     - A scrub read waits behind a generator read of its word
+     - ``code_sram``
+   * - ``c_writeback``
+     - A scrub read writes a corrected word back
+     - ``code_sram``, ``code_memory_scrub``
+   * - ``c_host_waits_for_generator``
+     - An APB window access waits behind a generator fetch
+     - ``code_sram``
+
+The results of ``make coverage`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Target
+     - Measured
+   * - Line points of the RTL
+     - 90 %
+     - 96.3 % (876 of 910)
+   * - Branch points of the RTL
+     - 90 %
+     - 99.4 % (1,117 of 1,124)
+   * - Cover points reached
+     - every one
+     - 3 of 3
+
+With ``JOBS=8``, ``make coverage`` took 28 minutes of wall time on a
+machine shared with other work (a load average near 25 on eight cores), of
+which 22 minutes were the 19 Verilator builds. With two jobs the same build
+and row times add up to about 86 minutes. Both figures were taken under that
+load, at which a build took up to four times as long as at a low load on the
+same machine.
 
 A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the

@@ -15,10 +15,10 @@
  * Testbench services
  * =========================================================================== */
 
-/* The checks run in a thread of their own and post one command at a time to
- * the testbench, which serves it from a process of its own and replies.
- * Either side waits while the other runs, so the order of transfers and waits
- * is that of a plain call. */
+/* Verilator refuses timing controls in DPI-exported tasks, so the checks run
+ * in a thread of their own and post one command at a time to a mailbox that
+ * the testbench serves. Either side waits while the other runs, so transfers
+ * and waits keep the order and cycles of a plain call. */
 enum command {
     COMMAND_APB = 1,
     COMMAND_WAIT,
