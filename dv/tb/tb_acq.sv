@@ -79,51 +79,7 @@ module tb_acq;
   // Design
   // ===========================================================================
 
-  logic                      clk = 1'b0;
-  logic                      rst_n = 1'b0;
-  logic [NUM_BANDS-1:0]      fe_strobe = '0;
-  logic [NUM_BANDS-1:0][3:0] fe_i = '0;
-  logic [NUM_BANDS-1:0][3:0] fe_q = '0;
-  logic [   ADDR_W-1:0]      paddr = '0;
-  logic                      psel = 1'b0;
-  logic                      penable = 1'b0;
-  logic                      pwrite = 1'b0;
-  logic [         31:0]      pwdata = '0;
-  logic [          3:0]      pstrb = '0;
-  logic [          2:0]      pprot = '0;
-  logic [         31:0]      prdata;
-  logic                      pready;
-  logic                      pslverr;
-  logic                      irq;
-  logic                      pps_out;
-  logic                      epoch_out;
-  logic                      event_in = 1'b0;
-
-  always #5 clk = ~clk;
-
-  dwk_top #(
-      .NUM_BANDS(NUM_BANDS)
-  ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .fe_strobe(fe_strobe),
-      .fe_i     (fe_i),
-      .fe_q     (fe_q),
-      .paddr    (paddr),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .irq      (irq),
-      .pps_out  (pps_out),
-      .epoch_out(epoch_out),
-      .event_in (event_in)
-  );
+  `include "tb_dut.svh"
 
   // ===========================================================================
   // Bookkeeping
@@ -230,6 +186,11 @@ module tb_acq;
   function automatic real truth_phase(longint t);
     real phase = truth_code_phase + truth_chips_per_sample * real'(t);
     return phase - real'(code_length) * $floor(phase / real'(code_length));
+  endfunction
+
+  // Absolute value, as $abs is not standard
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
   endfunction
 
   // Signed distance a - b in chips, wrapped to half the code length
@@ -481,7 +442,7 @@ module tb_acq;
     $display(
         "truth at T0: code phase %.3f chips (hypothesis %.2f), Doppler %.1f Hz; result %.1f chips, %.1f Hz",
         phase, 2.0 * phase, truth_doppler, real'(hypothesis) / 2.0, bin_hertz);
-    if ($abs(wrapped(real'(hypothesis) / 2.0, phase)) > 0.5) begin
+    if (magnitude(wrapped(real'(hypothesis) / 2.0, phase)) > 0.5) begin
       fail($sformatf(
            "hypothesis %0d is %.3f chips from the truth %.3f",
            hypothesis,
@@ -491,7 +452,7 @@ module tb_acq;
            phase
            ));
     end
-    if ($abs(bin_hertz - truth_doppler) > $abs(step_hertz)) begin
+    if (magnitude(bin_hertz - truth_doppler) > magnitude(step_hertz)) begin
       fail($sformatf(
            "bin %0d at %.1f Hz is more than one bin from the truth %.1f Hz",
            bin,
@@ -719,7 +680,7 @@ module tb_acq;
       begin
         real error = wrapped(0.0, truth_phase(longint'({words[14], words[13]})));
         code_error += error;
-        code_error_peak = $abs(error) > code_error_peak ? $abs(error) : code_error_peak;
+        code_error_peak = magnitude(error) > code_error_peak ? magnitude(error) : code_error_peak;
       end
       carrier_hertz += real'($signed(words[15])) / TWO_32 * SAMPLE_RATE;
       dumps++;
@@ -754,11 +715,11 @@ module tb_acq;
     if (in_phase < 10.0 * quadrature) begin
       fail($sformatf("prompt I power %.3g not ten times its Q power %.3g", in_phase, quadrature));
     end
-    if ($abs(code_error) > CODE_LIMIT) begin
+    if (magnitude(code_error) > CODE_LIMIT) begin
       fail($sformatf(
            "code error %.4f chip at the boundaries, more than %.2f", code_error, CODE_LIMIT));
     end
-    if ($abs(carrier_hertz - truth_doppler) > CARRIER_LIMIT) begin
+    if (magnitude(carrier_hertz - truth_doppler) > CARRIER_LIMIT) begin
       fail($sformatf("carrier %.2f Hz, truth %.2f Hz", carrier_hertz, truth_doppler));
     end
   endtask
