@@ -1,19 +1,27 @@
 # ==============================================================================
-# config.mk : stock OpenROAD flow settings for dwk_top on IHP SG13G2
+# config.mk : stock OpenROAD flow settings on IHP SG13G2
 # ==============================================================================
 
 DWK_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-export DESIGN_NAME     = dwk_top
-export DESIGN_NICKNAME = dwk
+# DWK_RUN names one run of runs.mk
+include $(DWK_HOME)/syn/runs.mk
+
+DWK_RUN ?= tm
+ifeq ($(DWK_TOP_$(DWK_RUN)),)
+  $(error DWK_RUN '$(DWK_RUN)' is not a run of syn/runs.mk)
+endif
+
+export DESIGN_NAME     = $(DWK_TOP_$(DWK_RUN))
+export DESIGN_NICKNAME = dwk_$(DWK_RUN)
 export PLATFORM        = ihp-sg13g2
 
 # ==============================================================================
 # Netlist and constraints
 # ==============================================================================
 
-# The flow starts from the netlist of make synth
-export SYNTH_NETLIST_FILES ?= $(DWK_HOME)/build/syn/dwk_top.v
+# The flow starts from the netlist that make pnr synthesizes for the run
+export SYNTH_NETLIST_FILES ?= $(DWK_HOME)/build/pnr/$(DWK_RUN)/synth/$(DESIGN_NAME).v
 export SDC_FILE             = $(DWK_HOME)/syn/dwk.sdc
 
 # ==============================================================================
@@ -50,6 +58,9 @@ export PDN_TCL          = $(DWK_HOME)/syn/pdn.tcl
 
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT   = 100
+
+# Sign-off figures of both corners, read by syn/pnr_check.py
+export POST_FINAL_REPORT_TCL = $(DWK_HOME)/syn/signoff.tcl
 
 # Decap cells break rule M1.b of the kit, so fill with plain fillers
 export USE_FILL   = 1

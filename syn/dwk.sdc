@@ -25,13 +25,22 @@ set apb_output_delay       {  3.00   -0.20 }
 set control_input_delay    {  3.00    0.30 }
 set timing_output_delay    {  3.00   -0.20 }
 
-set front_end_inputs [get_ports {fe_strobe* fe_i* fe_q*}]
-set apb_inputs       [get_ports {paddr* psel penable pwrite pwdata* pstrb* pprot*}]
-set apb_outputs      [get_ports {prdata* pready pslverr}]
-set control_inputs   [get_ports {rst_n event_in}]
-set timing_outputs   [get_ports {irq pps_out epoch_out}]
+set front_end_inputs [get_ports -quiet {fe_strobe* fe_i* fe_q*}]
+set apb_inputs       [get_ports -quiet {paddr* psel penable pwrite pwdata* pstrb* pprot*}]
+set apb_outputs      [get_ports -quiet {prdata* pready pslverr}]
+set control_inputs   [get_ports -quiet {rst_n event_in}]
+set timing_outputs   [get_ports -quiet {irq pps_out epoch_out}]
+
+# A unit laid out alone has the budgets of the top-level ports on the ports
+# to its neighbours. Paths that cross units are timed whole in synthesis of
+# the full design.
+set unit_input_delay       {  3.00    0.30 }
+set unit_output_delay      {  3.00   -0.20 }
 
 proc set_port_budget {direction budget ports} {
+  if {[llength $ports] == 0} {
+    return
+  }
   lassign $budget max_delay min_delay
   if {$direction eq "input"} {
     set_input_delay  -clock clk -max $max_delay $ports
@@ -41,6 +50,10 @@ proc set_port_budget {direction budget ports} {
     set_output_delay -clock clk -min $min_delay $ports
   }
 }
+
+# Unit ports first, then the budgets of the top-level ports replace theirs
+set_port_budget input  $unit_input_delay      [all_inputs -no_clocks]
+set_port_budget output $unit_output_delay     [all_outputs]
 
 set_port_budget input  $front_end_input_delay $front_end_inputs
 set_port_budget input  $apb_input_delay       $apb_inputs
@@ -61,7 +74,10 @@ set_load 0.010 [all_outputs]
 
 # event_in is asynchronous and goes straight into the synchronizer wrapper.
 # Its first stage only has to settle, so no path from the port is timed.
-set_false_path -from [get_ports event_in]
+set event_input [get_ports -quiet event_in]
+if {[llength $event_input] > 0} {
+  set_false_path -from $event_input
+}
 
 # Before placement rst_n is one unbuffered net to every register, and its
 # estimated delay would hide every real path. Synthesis therefore times data

@@ -49,10 +49,24 @@ set sram_macros {
   RM_IHPSG13_2P_512x32_c2_bm_bist
 }
 
-define_pdn_grid -name sram -voltage_domains CORE -macro -cells $sram_macros \
-  -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
+# A run without macros builds the core grid alone
+set used_masters [dict create]
+foreach instance [[ord::get_db_block] getInsts] {
+  dict set used_masters [[$instance getMaster] getName] 1
+}
+set used_macros {}
+foreach macro $sram_macros {
+  if {[dict exists $used_masters $macro]} {
+    lappend used_macros $macro
+  }
+}
 
-add_pdn_stripe -grid sram -layer Metal5 -width 2.20 -pitch 20.0 -offset 10.0
+if {[llength $used_macros] > 0} {
+  define_pdn_grid -name sram -voltage_domains CORE -macro -cells $used_macros \
+    -halo {2.0 2.0 2.0 2.0} -grid_over_boundary
 
-add_pdn_connect -grid sram -layers {Metal4 Metal5}
-add_pdn_connect -grid sram -layers {Metal5 TopMetal1}
+  add_pdn_stripe -grid sram -layer Metal5 -width 2.20 -pitch 20.0 -offset 10.0
+
+  add_pdn_connect -grid sram -layers {Metal4 Metal5}
+  add_pdn_connect -grid sram -layers {Metal5 TopMetal1}
+}

@@ -1,0 +1,30 @@
+# ==============================================================================
+# runs.mk : layout runs of the sign-off and their sizes
+# ==============================================================================
+
+# Each run lays out one unit from the same config and SDC. Datapaths keep
+# their full widths; only channel counts are reduced, where a run would
+# otherwise pass 40,000 cells.
+#
+# Run     Top        Parameters
+DWK_RUNS := fe tm regs trk band
+
+DWK_TOP_fe        := dwk_fe
+DWK_PARAMETERS_fe := NUM_BANDS=2
+
+DWK_TOP_tm        := dwk_tm
+DWK_PARAMETERS_tm := NUM_BANDS=2 NUM_CHANNELS=12
+
+DWK_TOP_regs        := dwk_regs
+DWK_PARAMETERS_regs := NUM_BANDS=2 NUM_CHANNELS=12
+
+DWK_TOP_trk        := dwk_trk
+DWK_PARAMETERS_trk := NUM_BANDS=2 NUM_CHANNELS=12
+
+# One band with its code SRAM, at one channel
+DWK_TOP_band        := dwk_band
+DWK_PARAMETERS_band := NUM_BANDS=2 BAND=0 NUM_CHANNELS=1
+
+# Reduced top level of the gate-level run (not laid out)
+DWK_TOP_top        := dwk_top
+DWK_PARAMETERS_top := NUM_BANDS=1 NUM_CHANNELS=1
