@@ -29,3 +29,4 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(call need,gatesyn)
 	$(GATESYN_LINT) --top $(TOP) -f $(FILE_LIST_$*)
 include tools/synth.mk
+include tools/pnr.mk
