@@ -31,7 +31,7 @@ pnr_eq_dir    = $(PNR_DIR)/$(1)/eq
 
 .PHONY: pnr check-pnr-tools $(addprefix pnr-,$(DWK_RUNS)) $(addprefix pnr-synth-,$(DWK_RUNS) top) \
         $(addprefix pnr-flow-,$(DWK_RUNS)) $(addprefix pnr-check-,$(DWK_RUNS)) \
-        $(addprefix pnr-eq-,$(DWK_RUNS)) gls gls-reset gls-track
+        $(addprefix pnr-eq-,$(DWK_RUNS)) gls gls-files gls-reset gls-track
 
 pnr: $(addprefix pnr-,$(DWK_RUNS))
 
@@ -141,3 +141,44 @@ $(addprefix pnr-eq-,$(DWK_RUNS)): pnr-eq-%: check-pnr-tools
 	if [[ $$status -ne 0 ]]; then \
 	  echo "pnr: the routed netlist of $* is not proved equal to its RTL (exit $$status)" >&2; exit 1; \
 	fi
+
+# ==============================================================================
+# Gate-level runs of the reduced top level
+# ==============================================================================
+
+GLS_DIR     := $(BUILD)/gls
+GLS_LIST    := dv/gls/gls.list
+GLS_NETLIST := $(call pnr_synth_dir,top)/dwk_top.v
+GLS_CELLS    = $(PNR_KIT)/sg13g2_stdcell/verilog
+
+# The netlist module is renamed so that dv/gls/dwk_top_gates.sv can take
+# the parameters of the testbenches. The cells are the kit's models, the
+# macros the project's own.
+gls-files:
+	@$(call need,python3)
+	@if [[ ! -f $(GLS_NETLIST) ]]; then \
+	  echo "gls: no netlist of the reduced top level, run make pnr-synth-top" >&2; exit 1; \
+	fi
+	rm -rf $(GLS_DIR)
+	mkdir -p $(GLS_DIR)
+	sed 's/^module dwk_top(/module dwk_top_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/dwk_top_netlist.v
+	grep -q '^module dwk_top_netlist(' $(GLS_DIR)/dwk_top_netlist.v
+	python3 dv/gls/reset_points.py --netlist $(GLS_DIR)/dwk_top_netlist.v --scope tb.u_dut.u_gates \
+	  --checks $(GLS_DIR)/gls_reset_points.svh --data-only $(GLS_DIR)/data_only.txt
+	{ echo "-nospecify"; \
+	  echo "+incdir+$(GLS_DIR)"; \
+	  echo "rtl/dwk_pkg.sv"; \
+	  echo "-v $(GLS_CELLS)/sg13g2_udp.v"; \
+	  echo "-v $(GLS_CELLS)/sg13g2_stdcell.v"; \
+	  echo "-f rtl/common/macros/macros.f"; \
+	  echo "$(GLS_DIR)/dwk_top_netlist.v"; \
+	  echo "dv/gls/dwk_top_gates.sv"; } > $(GLS_DIR)/netlist.f
+
+gls: gls-reset gls-track
+
+gls-reset: gls-files
+	python3 dv/run_tests.py --list $(GLS_LIST) --sim $(SIM_RUN) --build $(GLS_DIR)/test --only gls_reset
+
+gls-track: gls-files
+	python3 dv/run_tests.py --list $(GLS_LIST) --sim $(SIM_RUN) --build $(GLS_DIR)/test \
+	  --only gls_single_channel
