@@ -88,6 +88,11 @@ module tb;
     `include "gls_reset_points.svh"
   endfunction
 
+  // The same without those that load RAM words
+  function automatic void check_held_registers();
+    `include "gls_held_points.svh"
+  endfunction
+
   function automatic void check_outputs(string when);
     if ($isunknown({pready, pslverr, irq, pps_out, epoch_out})) begin
       fail($sformatf("%s: control output unknown: pready %b pslverr %b irq %b pps_out %b epoch_out %b",
@@ -118,7 +123,7 @@ module tb;
       check_outputs("after reset");
     end
     unknown_registers = 0;
-    check_reset_registers();
+    check_held_registers();
     $display("registers unknown %0d cycles after reset: %0d", IDLE_CYCLES, unknown_registers);
 
     if (errors == 0) begin
