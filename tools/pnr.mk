@@ -164,7 +164,8 @@ gls-files:
 	sed 's/^module dwk_top(/module dwk_top_netlist(/' $(GLS_NETLIST) > $(GLS_DIR)/dwk_top_netlist.v
 	grep -q '^module dwk_top_netlist(' $(GLS_DIR)/dwk_top_netlist.v
 	python3 dv/gls/reset_points.py --netlist $(GLS_DIR)/dwk_top_netlist.v --scope tb.u_dut.u_gates \
-	  --checks $(GLS_DIR)/gls_reset_points.svh --data-only $(GLS_DIR)/data_only.txt
+	  --ram-data dv/gls/ram_data.txt --checks $(GLS_DIR)/gls_reset_points.svh \
+	  --held-checks $(GLS_DIR)/gls_held_points.svh --data-only $(GLS_DIR)/data_only.txt
 	{ echo "-nospecify"; \
 	  echo "+incdir+$(GLS_DIR)"; \
 	  echo "rtl/dwk_pkg.sv"; \
