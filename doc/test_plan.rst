@@ -166,3 +166,21 @@ A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the
 first of two non-blocking writes from a task in one time step, where the
 language makes the last one take effect.
+
+4. Gate-level Tests
+===================
+
+The synthesized netlist of the reduced top level (build S at one channel,
+``make pnr-synth-top``) runs the tests of ``dv/gls/gls.list``, outside CI,
+with the cell models of the PDK and the project's own macro models. They are
+described in ``syn/README.rst`` (section 4.5) and listed below.
+
+==================  =================  =========================================
+Test                Make target        Expected values
+==================  =================  =========================================
+gls_reset           make gls-reset     Every register that the RTL resets is
+                                       known at the end of reset, and the
+                                       control outputs stay known afterwards
+gls_single_channel  make gls-track     Dumps of ``top_single_channel`` from the
+                                       bit-true model, bit-exact
+==================  =================  =========================================
