@@ -134,9 +134,10 @@ $(addprefix pnr-eq-,$(DWK_RUNS)): pnr-eq-%: check-pnr-tools
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; } > $(call pnr_eq_dir,$*)/job.yaml
-	@status=0; (cd $$(realpath $(call pnr_eq_dir,$*)) && eqcheck --config job.yaml > eqcheck.out 2>&1) \
+	@status=0; start=$$(date +%s); \
+	(cd $$(realpath $(call pnr_eq_dir,$*)) && eqcheck --config job.yaml > eqcheck.out 2>&1) \
 	  || status=$$?; \
-	echo "exit $$status" > $(call pnr_eq_dir,$*)/result.txt; \
+	echo "exit $$status seconds $$(( $$(date +%s) - start ))" > $(call pnr_eq_dir,$*)/result.txt; \
 	tail -n 5 $(call pnr_eq_dir,$*)/eqcheck.out; \
 	if [[ $$status -ne 0 ]]; then \
 	  echo "pnr: the routed netlist of $* is not proved equal to its RTL (exit $$status)" >&2; exit 1; \
