@@ -83,6 +83,7 @@ if {[llength $event_input] > 0} {
 # estimated delay would hide every real path. Synthesis therefore times data
 # pins only. The layout buffers the reset tree and times rst_n in full,
 # because the variable below is set by the synthesis script alone.
-if {[info exists dwk_before_placement] && $dwk_before_placement} {
-  set_false_path -from [get_ports rst_n]
+set reset_input [get_ports -quiet rst_n]
+if {[info exists dwk_before_placement] && $dwk_before_placement && [llength $reset_input] > 0} {
+  set_false_path -from $reset_input
 }

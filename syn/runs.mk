@@ -7,7 +7,7 @@
 # otherwise pass 40,000 cells.
 #
 # Run     Top        Parameters
-DWK_RUNS := fe tm regs trk band
+DWK_RUNS := fe tm regs trk band replica snapshot
 
 DWK_TOP_fe        := dwk_fe
 DWK_PARAMETERS_fe := NUM_BANDS=2
@@ -24,6 +24,14 @@ DWK_PARAMETERS_trk := NUM_BANDS=2 NUM_CHANNELS=12
 # One band with its code SRAM, at one channel
 DWK_TOP_band        := dwk_band
 DWK_PARAMETERS_band := NUM_BANDS=2 BAND=0 NUM_CHANNELS=1
+
+# The replica buffer and snapshot RAMs of the acquisition engine, in their
+# wrappers, as the engine itself is in no run
+DWK_TOP_replica        := dwk_ram_1p
+DWK_PARAMETERS_replica := WORDS=256 WIDTH=64
+
+DWK_TOP_snapshot        := dwk_ram_1p
+DWK_PARAMETERS_snapshot := WORDS=2048 WIDTH=64
 
 # Reduced top level of the gate-level run (not laid out)
 DWK_TOP_top        := dwk_top
