@@ -126,7 +126,8 @@ $(addprefix pnr-eq-,$(DWK_RUNS)): pnr-eq-%: check-pnr-tools
 	  echo "verilog_design2_top: '$(DWK_TOP_$*)'"; \
 	  echo "liberty_files: [$$(echo $(PNR_SLOW_LIBS) | sed "s/\([^ ]*\)/'\1'/g; s/ /, /g")]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  if grep -Eq '^(x|undriven|full_case|parallel_case) ' $(call pnr_eq_dir,$*)/in/ref.found; then \
+	    echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['in/stages']"; \
