@@ -47,7 +47,7 @@ export ADDITIONAL_GDS       = $(foreach macro,$(DWK_SRAM_MACROS),$(DWK_SRAM_DIR)
 # Floorplan, placement and power
 # ==============================================================================
 
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION = $(or $(DWK_UTILIZATION_$(DWK_RUN)),45)
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 40 40
 export PDN_TCL          = $(DWK_HOME)/syn/pdn.tcl

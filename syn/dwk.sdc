@@ -37,6 +37,12 @@ set timing_outputs   [get_ports -quiet {irq pps_out epoch_out}]
 set unit_input_delay       {  3.00    0.30 }
 set unit_output_delay      {  3.00   -0.20 }
 
+# A RAM wrapper laid out alone drives its read data into registers of the
+# reader, through at most the lane multiplexer behind the snapshot RAM, so
+# its read data keeps 1.00 ns outside the block.
+set ram_read_output_delay  {  1.00   -0.20 }
+set ram_read_outputs [get_ports -quiet {rdata*}]
+
 proc set_port_budget {direction budget ports} {
   if {[llength $ports] == 0} {
     return
@@ -54,6 +60,7 @@ proc set_port_budget {direction budget ports} {
 # Unit ports first, then the budgets of the top-level ports replace theirs
 set_port_budget input  $unit_input_delay      [all_inputs -no_clocks]
 set_port_budget output $unit_output_delay     [all_outputs]
+set_port_budget output $ram_read_output_delay $ram_read_outputs
 
 set_port_budget input  $front_end_input_delay $front_end_inputs
 set_port_budget input  $apb_input_delay       $apb_inputs

@@ -26,12 +26,15 @@ DWK_TOP_band        := dwk_band
 DWK_PARAMETERS_band := NUM_BANDS=2 BAND=0 NUM_CHANNELS=1
 
 # The replica buffer and snapshot RAMs of the acquisition engine, in their
-# wrappers, as the engine itself is in no run
-DWK_TOP_replica        := dwk_ram_1p
-DWK_PARAMETERS_replica := WORDS=256 WIDTH=64
+# wrappers, as the engine itself is in no run. The macros are 784 um wide,
+# so these cores are sized by the macro and its halo, not by utilization.
+DWK_TOP_replica         := dwk_ram_1p
+DWK_PARAMETERS_replica  := WORDS=256 WIDTH=64
+DWK_UTILIZATION_replica := 10
 
-DWK_TOP_snapshot        := dwk_ram_1p
-DWK_PARAMETERS_snapshot := WORDS=2048 WIDTH=64
+DWK_TOP_snapshot         := dwk_ram_1p
+DWK_PARAMETERS_snapshot  := WORDS=2048 WIDTH=64
+DWK_UTILIZATION_snapshot := 35
 
 # Reduced top level of the gate-level run (not laid out)
 DWK_TOP_top        := dwk_top
