@@ -34,6 +34,7 @@ SIGNOFF_PATTERNS = {
     "drc_report": r"drc report (\S+)",
 }
 SLACK_HEADER = r"(setup|hold) (\S+)"
+GAP_HEADER = "constraint gaps"
 SLACK_LINE = r"clk\s+(-?[\d.]+)"
 SLACK_NOTES = (r"Group\s+Slack", r"-+", r"")
 
@@ -41,9 +42,17 @@ SLACK_NOTES = (r"Group\s+Slack", r"-+", r"")
 def parse_signoff(path):
     figures = {}
     slacks = {}
+    gaps = None
     section = None
     for number, line in enumerate(read(path), 1):
         line = line.rstrip()
+        if line == GAP_HEADER:
+            gaps = []
+            continue
+        if gaps is not None:
+            if line.strip():
+                gaps.append(line.strip())
+            continue
         matched = False
         for key, pattern in SIGNOFF_PATTERNS.items():
             match = re.fullmatch(pattern, line)
@@ -70,7 +79,9 @@ def parse_signoff(path):
     missing = set(SIGNOFF_PATTERNS) - set(figures)
     if missing:
         raise ReportError(f"{path}: no {', '.join(sorted(missing))}")
-    return figures, slacks
+    if gaps is None:
+        raise ReportError(f"{path}: no {GAP_HEADER}")
+    return figures, slacks, gaps
 
 
 # ==============================================================================
@@ -129,7 +140,7 @@ def main():
     args = parser.parse_args()
 
     try:
-        figures, slacks = parse_signoff(args.reports / "6_signoff.txt")
+        figures, slacks, gaps = parse_signoff(args.reports / "6_signoff.txt")
         route_drc = count_violations(args.reports / "5_route_drc.rpt")
         final_drc = count_violations(args.reports / figures["drc_report"][0])
         period = routed_period(args.results / "6_final.sdc")
@@ -138,7 +149,7 @@ def main():
         print(f"pnr_check: {error}", file=sys.stderr)
         return 1
 
-    failures = []
+    failures = [f"constraint gap: {gap}" for gap in gaps]
     if abs(period - args.period) > 0.0005:
         failures.append(f"routed clock period {period} ns, not {args.period} ns")
     open_nets = int(figures["open_nets"][0])
@@ -170,6 +181,7 @@ def main():
         f"utilization %       {utilization}",
         f"clock period ns     {period}",
         f"open nets           {open_nets}",
+        f"constraint gaps     {len(gaps)}",
         f"drc violations      {route_drc} routed, {final_drc} filled",
     ]
     for corner in CORNERS:

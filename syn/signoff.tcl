@@ -69,3 +69,14 @@ foreach corner [sta::corners] {
     report_checks -path_delay $delay -corner $name -format slack_only -digits 3 >> $signoff_file
   }
 }
+
+# ==============================================================================
+# Constraint gaps
+# ==============================================================================
+
+# Every port has a min and a max delay, and every register a clock. Any line
+# below the header is a gap.
+set handle [open $signoff_file a]
+puts $handle "constraint gaps"
+close $handle
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -loops >> $signoff_file
