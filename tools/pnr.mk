@@ -148,7 +148,7 @@ $(addprefix pnr-eq-,$(DWK_RUNS)): pnr-eq-%: check-pnr-tools
 # Gate-level runs of the reduced top level
 # ==============================================================================
 
-GLS_DIR     := $(BUILD)/gls
+GLS_DIR     := $(BUILD)/gls/files
 GLS_LIST    := dv/gls/gls.list
 GLS_NETLIST := $(call pnr_synth_dir,top)/dwk_top.v
 GLS_CELLS    = $(PNR_KIT)/sg13g2_stdcell/verilog
@@ -180,8 +180,8 @@ gls-files:
 gls: gls-reset gls-track
 
 gls-reset: gls-files
-	python3 dv/run_tests.py --list $(GLS_LIST) --sim $(SIM_RUN) --build $(GLS_DIR)/test --only gls_reset
+	python3 dv/run_tests.py --list $(GLS_LIST) --sim $(SIM_RUN) --build $(BUILD)/gls/test --only gls_reset
 
 gls-track: gls-files
-	python3 dv/run_tests.py --list $(GLS_LIST) --sim $(SIM_RUN) --build $(GLS_DIR)/test \
+	python3 dv/run_tests.py --list $(GLS_LIST) --sim $(SIM_RUN) --build $(BUILD)/gls/test \
 	  --only gls_single_channel
