@@ -3,10 +3,8 @@
 # ==============================================================================
 
 # Each run lays out one unit from the same config and SDC. Datapaths keep
-# their full widths; only channel counts are reduced, where a run would
-# otherwise pass 40,000 cells.
-#
-# Run     Top        Parameters
+# their full widths, and only the channel count of the band is reduced,
+# because two channels would pass 40,000 cells.
 DWK_RUNS := fe tm regs trk band replica snapshot
 
 DWK_TOP_fe        := dwk_fe
