@@ -26,7 +26,6 @@ pnr_synth_dir = $(PNR_DIR)/$(1)/synth
 pnr_flow_dir  = $(PNR_DIR)/$(1)/flow
 pnr_results   = $(PNR_DIR)/$(1)/flow/results/$(PNR_PLATFORM)/dwk_$(1)/base
 pnr_reports   = $(PNR_DIR)/$(1)/flow/reports/$(PNR_PLATFORM)/dwk_$(1)/base
-pnr_logs      = $(PNR_DIR)/$(1)/flow/logs/$(PNR_PLATFORM)/dwk_$(1)/base
 pnr_eq_dir    = $(PNR_DIR)/$(1)/eq
 
 .PHONY: pnr check-pnr-tools $(addprefix pnr-,$(DWK_RUNS)) $(addprefix pnr-synth-,$(DWK_RUNS) top) \
