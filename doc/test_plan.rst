@@ -518,3 +518,20 @@ every running channel is compared with the model.
        at 63 ms, 22 epochs from 20 ms to 126 ms through pull-in, hand-over and
        hold
 
+7. Gate-level Tests
+===================
+
+The synthesized netlist of the reduced top level (build S at one channel,
+``make pnr-synth-top``) runs the tests of ``dv/gls/gls.list``, outside CI,
+with the cell models of the PDK and the project's own macro models. They are
+described in ``syn/README.rst`` (section 4.5) and listed below.
+
+==================  =================  =========================================
+Test                Make target        Expected values
+==================  =================  =========================================
+gls_reset           make gls-reset     Every register that the RTL resets is
+                                       known at the end of reset, and the
+                                       control outputs stay known afterwards
+gls_single_channel  make gls-track     Dumps of ``top_single_channel`` from the
+                                       bit-true model, bit-exact
+==================  =================  =========================================
