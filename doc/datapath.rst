@@ -231,8 +231,8 @@ Each channel has a pending set and an active set. The pending set holds:
   loop is open, otherwise the last word written by the loops;
 - ``Cp`` the code-loop word: the code override register while the code loop
   is open, otherwise the last word written by the loops (32-bit signed);
-- ``Ap`` the aiding term of ``Fp``: ``Ap = (Fp * AID_SCALE) >>> 28`` with
-  ``AID_SCALE`` 24-bit signed;
+- ``Ap`` the aiding term of ``Fp``, rounded to nearest:
+  ``Ap = (Fp * AID_SCALE + 2^27) >>> 28`` with ``AID_SCALE`` 24-bit signed;
 - ``Rp`` the code rate:
   ``Rp = clamp(BASE_RATE + Cp + Ap, BASE_RATE - (BASE_RATE >> 7), BASE_RATE + (BASE_RATE >> 7))``.
 
@@ -251,7 +251,7 @@ taken at ``b`` is the one that stood before a commit applied at ``b``. A
 change that such a commit makes to the pending set (an open flag or
 ``AID_SCALE``) is therefore taken at the next boundary. At the
 start sample ``S`` the active set is loaded directly with
-``F = INIT_CARRIER`` and ``R = clamp(BASE_RATE + ((INIT_CARRIER * AID_SCALE) >>> 28), ...)``,
+``F = INIT_CARRIER`` and ``R = clamp(BASE_RATE + ((INIT_CARRIER * AID_SCALE + 2^27) >>> 28), ...)``,
 and the loops' pending words are set to ``INIT_CARRIER`` and 0.
 
 4. Replicas
@@ -487,7 +487,12 @@ word is written, so closing the loop continues from the frequency in use.
 
 With the code loop closed:
 
-``DF = sat_48(DF + T(DLL2, EC))``, ``code word = sat_32((DF + T(DLL1, EC)) >>> 16)``
+``DF = sat_48(DF + T(DLL2, EC))``, ``code word = sat_32((DF + T(DLL1, EC) + 2^15) >>> 16)``
+
+The code word and the aiding term ``Ap`` (Section 3.4) round to nearest, with
+ties toward plus infinity, while the carrier word floors. A floor in either
+would hold the code rate half an LSB (2^-33 chip per sample) low on average,
+and the code phase would drift behind the signal.
 
 With the code loop open, ``DF = DUMP_CODE << 16`` and no code word is written.
 

@@ -133,7 +133,7 @@ def clamp_rate(base, code_word, aiding):
 
 
 def aiding(carrier_word, scale):
-    return (carrier_word * scale) >> 28
+    return (carrier_word * scale + (1 << 27)) >> 28
 
 
 # ------------------------------------------------------------------------------
@@ -498,7 +498,7 @@ def loop_update(state, loop, dump):
         state.df = values[16] << 16
     else:
         state.df = sat(state.df + term(loop.dll2, code_error, loop.dll_scale), 48)
-        code_word = sat((state.df + term(loop.dll1, code_error, loop.dll_scale)) >> 16, 32)
+        code_word = sat((state.df + term(loop.dll1, code_error, loop.dll_scale) + (1 << 15)) >> 16, 32)
 
     # Lock detectors
     power_i, power_q = prompt_i * prompt_i, prompt_q * prompt_q

@@ -70,8 +70,8 @@ module dwk_nco_aid
   // Carry-save rows
   // ===========================================================================
 
-  // The top scale bit weighs -2^23. Its row is the inverted carrier, and the
-  // +1 that completes the negation starts in the carry vector.
+  // The top scale bit weighs -2^23 and its row is the inverted carrier. The
+  // +1 of its negation starts in the carry vector and the rounding 2^27 in the sum.
   for (genvar stage = 0; stage < ROW_STAGES; stage++) begin : g_rows
     logic [    AID_W-1:0] scale_in;
     logic [         31:0] carrier_in;
@@ -85,7 +85,7 @@ module dwk_nco_aid
     if (stage == 0) begin : g_first
       assign scale_in   = in_scale;
       assign carrier_in = in_carrier;
-      assign sum_in     = '0;
+      assign sum_in     = PRODUCT_W'(1) << (AID_SHIFT - 1);
       assign carry_in   = PRODUCT_W'(in_scale[AID_W-1]) << (AID_W - 1);
     end else begin : g_next
       assign scale_in   = g_rows[stage-1].g_scale.scale_held;

@@ -84,7 +84,8 @@ module dwk_nco_chk
     longint total;
     longint low;
     longint high;
-    expected_term = (longint'(carrier_multiplied) * longint'(scale_multiplied)) >>> AID_SHIFT;
+    expected_term = (longint'(carrier_multiplied) * longint'(scale_multiplied) +
+        (64'sd1 <<< (AID_SHIFT - 1))) >>> AID_SHIFT;
     total = longint'(aid_base) + longint'(aid_code) + longint'(aid_term);
     low = longint'(aid_base) - (longint'(aid_base) >>> 7);
     high = longint'(aid_base) + (longint'(aid_base) >>> 7);

@@ -108,6 +108,7 @@ module dwk_trk_path
   logic signed [FILTER_W-1:0] code_sum;
   logic signed [FILTER_W-WORD_SHIFT-1:0] carrier_shifted;
   logic signed [FILTER_W-WORD_SHIFT-1:0] code_shifted;
+  logic code_round;
   logic [1:0] word_steps;
   logic words_pending;
   logic filter_busy_sums;
@@ -484,11 +485,12 @@ module dwk_trk_path
   assign code_frequency    = filter_state[TARGET_CODE];
   assign carrier_sum       = filter_state[TARGET_CARRIER_SUM];
   assign code_sum          = filter_state[TARGET_CODE_SUM];
+  assign code_round        = code_sum[WORD_SHIFT-1];
   assign rate_saturated    = saturate_state(carrier_rate);
   assign carrier_saturated = saturate_state(carrier_frequency);
   assign code_saturated    = saturate_state(code_frequency);
   assign carrier_shifted   = SHIFTED_W'(carrier_sum >>> WORD_SHIFT);
-  assign code_shifted      = SHIFTED_W'(code_sum >>> WORD_SHIFT);
+  assign code_shifted      = SHIFTED_W'(code_sum >>> WORD_SHIFT) + SHIFTED_W'(code_round);
 
   // Terms summed into a state: products, the rate into the frequency, and
   // the proportional terms into the NCO word sums

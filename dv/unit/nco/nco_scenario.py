@@ -28,7 +28,7 @@ def signed32(value):
 
 
 def aid_term(carrier, scale):
-    return (carrier * scale) >> 28
+    return (carrier * scale + (1 << 27)) >> 28
 
 
 def clamp_rate(base, total):

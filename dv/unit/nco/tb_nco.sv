@@ -154,7 +154,7 @@ module tb_nco;
   int unsigned              count_starts = 0;
 
   function automatic longint aid_term(logic signed [31:0] carrier, logic signed [AID_W-1:0] scale);
-    return (longint'(carrier) * longint'(scale)) >>> AID_SHIFT;
+    return (longint'(carrier) * longint'(scale) + (64'sd1 <<< (AID_SHIFT - 1))) >>> AID_SHIFT;
   endfunction
 
   function automatic logic [31:0] clamp_rate(logic [31:0] base, longint total);

@@ -230,7 +230,7 @@ class ChannelLoops:
         else:
             dll = config.dll_scale
             self.df = sat(self.df + term(config.dll2, code_error, dll), 48)
-            write.code = sat((self.df + term(config.dll1, code_error, dll)) >> 16, 32)
+            write.code = sat((self.df + term(config.dll1, code_error, dll) + (1 << 15)) >> 16, 32)
 
         # Lock detectors
         shift = config.lock_shift
