@@ -33,7 +33,9 @@ module dwk_fe
   logic [   HALF_W-1:0]               count_low;
   logic [   HALF_W-1:0]               count_high;
   logic                               low_full;
-  logic                               quarter_carry;
+  logic                               low_carry;
+  logic [   HALF_W-1:0]               low_plus;
+  logic                               high_carry;
   logic [   HALF_W-1:0]               high_plus;
   logic [NUM_BANDS-1:0][SAMPLE_W-1:0] sample_i;
   logic [NUM_BANDS-1:0][SAMPLE_W-1:0] sample_q;
@@ -83,26 +85,31 @@ module dwk_fe
   // Sample count
   // ===========================================================================
 
-  // The count is split into two 32-bit halves. The high half plus one is
-  // formed ahead in two 16-bit steps, and the late strobe and the registered
-  // carry out of the low half only select it. This is safe because the count
-  // only changes at a tick and ticks are at least three edges apart.
+  // Both halves plus one are formed ahead in 16-bit steps over the two edges
+  // after each change, and the late strobe only selects them. The carry into
+  // the high half is the registered all-ones flag of the low half. This is
+  // safe because the count only changes at a tick and ticks are at least
+  // three edges apart.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      counting      <= 1'b0;
-      count_low     <= '0;
-      count_high    <= '0;
-      low_full      <= 1'b0;
-      quarter_carry <= 1'b0;
-      high_plus     <= '0;
+      counting   <= 1'b0;
+      count_low  <= '0;
+      count_high <= '0;
+      low_full   <= 1'b0;
+      low_carry  <= 1'b0;
+      low_plus   <= '0;
+      high_carry <= 1'b0;
+      high_plus  <= '0;
     end else begin
       low_full <= &count_low;
-      {quarter_carry, high_plus[QUARTER_W-1:0]} <= count_high[QUARTER_W-1:0] + 1'b1;
-      high_plus[HALF_W-1:QUARTER_W] <= count_high[HALF_W-1:QUARTER_W] + QUARTER_W'(quarter_carry);
+      {low_carry, low_plus[QUARTER_W-1:0]} <= count_low[QUARTER_W-1:0] + 1'b1;
+      low_plus[HALF_W-1:QUARTER_W] <= count_low[HALF_W-1:QUARTER_W] + QUARTER_W'(low_carry);
+      {high_carry, high_plus[QUARTER_W-1:0]} <= count_high[QUARTER_W-1:0] + 1'b1;
+      high_plus[HALF_W-1:QUARTER_W] <= count_high[HALF_W-1:QUARTER_W] + QUARTER_W'(high_carry);
       if (accept) begin
         counting <= 1'b1;
         if (counting) begin
-          count_low  <= count_low + 1'b1;
+          count_low  <= low_plus;
           count_high <= low_full ? high_plus : count_high;
         end
       end
