@@ -31,5 +31,12 @@ bind dwk_tm dwk_tm_chk u_tm_chk (
     .event_overflow     (event_overflow),
     .event_level        (u_event.level),
     .event_write_pointer(u_event.write_pointer),
-    .event_read_pointer (u_event.read_pointer)
+    .event_read_pointer (u_event.read_pointer),
+    .epoch_arm          (u_epoch.arm),
+    .epoch_arm_late     (u_epoch.arm_late),
+    .epoch_time         (u_epoch.next_epoch),
+    .pps_arm            (u_pps.arm),
+    .pps_arm_late       (u_pps.arm_late),
+    .pps_time           (u_pps.pps_time),
+    .t_now              (time_in.t_now)
 );

@@ -2,7 +2,9 @@
 // dwk_tm_chk.sv : bound assertions for dwk_tm
 // =============================================================================
 
-module dwk_tm_chk #(
+module dwk_tm_chk
+  import dwk_pkg::*;
+#(
     parameter  int COLLECT_LIMIT = 200,
     localparam int FIFO_WORDS    = 512,
     localparam int POINTER_W     = $clog2(FIFO_WORDS) + 1
@@ -41,7 +43,16 @@ module dwk_tm_chk #(
     input logic       event_overflow,
     input logic [3:0] event_level,
     input logic [2:0] event_write_pointer,
-    input logic [2:0] event_read_pointer
+    input logic [2:0] event_read_pointer,
+
+    // Late checks
+    input logic              epoch_arm,
+    input logic              epoch_arm_late,
+    input logic [TIME_W-1:0] epoch_time,
+    input logic              pps_arm,
+    input logic              pps_arm_late,
+    input logic [TIME_W-1:0] pps_time,
+    input logic [TIME_W-1:0] t_now
 );
 
   logic [POINTER_W-1:0] held;
@@ -158,6 +169,22 @@ module dwk_tm_chk #(
   a_pps_rise :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $rose(pps_out) |-> pps_fired)
   else $error("pps_out rose without PPS_FIRED");
+
+  // The late checks are registered a cycle ahead, so they are compared here
+  // with the direct compare on the count of the ARM cycle
+  logic epoch_late;
+  logic pps_late;
+
+  assign epoch_late = below_margin(epoch_time, t_now, 8'(EPOCH_MARGIN));
+  assign pps_late   = below_margin(pps_time, t_now, 8'(PPS_MARGIN));
+
+  a_epoch_late_check :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_arm |-> epoch_arm_late == epoch_late)
+  else $error("epoch late check disagrees with the count");
+
+  a_pps_late_check :
+  assert property (@(posedge clk) disable iff (!rst_n) pps_arm |-> pps_arm_late == pps_late)
+  else $error("PPS late check disagrees with the count");
 
   a_event_level :
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= 4'd8)

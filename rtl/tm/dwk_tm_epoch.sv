@@ -28,6 +28,9 @@ module dwk_tm_epoch
   logic [       2:0] advance_step;
   logic              advance_carry;
   logic              match;
+  logic              late_same;
+  logic              late_step;
+  logic              last_lsb;
   logic              arm_late;
   logic              arm_accept;
   logic [      31:0] next_sequence_number;
@@ -35,7 +38,21 @@ module dwk_tm_epoch
   // ===========================================================================
   // Arm and late check
   // ===========================================================================
-  assign arm_late = below_margin(next_epoch, t_now, 8'(EPOCH_MARGIN));
+  // The compare is made a cycle ahead, as in the PPS unit, against both the
+  // count and the count plus one. Bit 0 of the count picks the one in force.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_same <= 1'b0;
+      late_step <= 1'b0;
+      last_lsb  <= 1'b0;
+    end else begin
+      late_same <= below_margin(next_epoch, t_now, 8'(EPOCH_MARGIN));
+      late_step <= below_margin(next_epoch, next_time, 8'(EPOCH_MARGIN));
+      last_lsb  <= t_now[0];
+    end
+  end
+
+  assign arm_late = (t_now[0] != last_lsb) ? late_step : late_same;
   assign arm_accept = arm && !arm_late;
 
   // ===========================================================================

@@ -43,6 +43,9 @@ module dwk_tm_pps
   logic              residual_low_zero;
   logic [      15:0] residual_high;
   logic [      15:0] residual_high_less;
+  logic              late_same;
+  logic              late_step;
+  logic              last_lsb;
   logic              arm_late;
   logic              arm_accept;
 
@@ -82,7 +85,25 @@ module dwk_tm_pps
       end
     end
   end
-  assign arm_late   = below_margin(pps_time, t_now, 8'(PPS_MARGIN));
+
+  // Late check
+  // The compare is made a cycle ahead against both the count and the count
+  // plus one, and a change of bit 0 shows that the count has stepped since.
+  // Writes to this unit are at least two cycles apart, so the command
+  // registers never change at the edge before an ARM.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_same <= 1'b0;
+      late_step <= 1'b0;
+      last_lsb  <= 1'b0;
+    end else begin
+      late_same <= below_margin(pps_time, t_now, 8'(PPS_MARGIN));
+      late_step <= below_margin(pps_time, next_time, 8'(PPS_MARGIN));
+      last_lsb  <= t_now[0];
+    end
+  end
+
+  assign arm_late   = (t_now[0] != last_lsb) ? late_step : late_same;
   assign arm_accept = arm && !arm_late;
 
   always_comb begin
