@@ -69,7 +69,9 @@ bind dwk_code_mem dwk_code_mem_chk u_mem_chk (
     .loaded     (loaded),
     .next_valid (next_valid),
     .arriving   (arriving),
-    .crossing   (crossing)
+    .crossing   (crossing),
+    .index      (index),
+    .index_plus (index_plus)
 );
 
 bind dwk_code_sram dwk_code_sram_chk #(

@@ -104,8 +104,8 @@ module dwk_code_ctrl
   logic [CODE_ADDR_W-1:0] double_addr;
   logic [    FLAGS_W-1:0] underrun_flags;
   logic [    FLAGS_W-1:0] underrun_raised;
-  logic [    COUNT_W-1:0] single_base;
-  logic [    COUNT_W-1:0] double_base;
+  logic [    COUNT_W-1:0] single_counted;
+  logic [    COUNT_W-1:0] double_counted;
   logic                   clear_single;
   logic                   clear_double;
   logic                   clear_underrun;
@@ -139,8 +139,10 @@ module dwk_code_ctrl
 
   // Error counts
   // A clear in the cycle of an error clears first and then counts the error.
-  assign single_base = clear_single ? '0 : single_count;
-  assign double_base = clear_double ? '0 : double_count;
+  // The clear decode is late, so it only picks between the cleared and the
+  // counted value, and the saturating increment never waits for it.
+  assign single_counted = (error_single && single_count != '1) ? single_count + 1'b1 : single_count;
+  assign double_counted = (error_double && double_count != '1) ? double_count + 1'b1 : double_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,8 +151,8 @@ module dwk_code_ctrl
       single_addr  <= '0;
       double_addr  <= '0;
     end else begin
-      single_count <= (error_single && single_base != '1) ? single_base + 1'b1 : single_base;
-      double_count <= (error_double && double_base != '1) ? double_base + 1'b1 : double_base;
+      single_count <= clear_single ? COUNT_W'(error_single) : single_counted;
+      double_count <= clear_double ? COUNT_W'(error_double) : double_counted;
       if (error_single) begin
         single_addr <= error_addr;
       end

@@ -31,6 +31,7 @@ module dwk_code_mem
   // is always bit 0. The first word is kept for the wrap, where the word after
   // the last one would otherwise be fetched with only L mod 64 chips of slack.
   logic [      CHIP_W-1:0] index;
+  logic [      CHIP_W-1:0] index_plus;
   logic [ CODE_WORD_W-1:0] current_word;
   logic [ CODE_WORD_W-1:0] next_word;
   logic [ CODE_WORD_W-1:0] first_word;
@@ -39,7 +40,6 @@ module dwk_code_mem
 
   logic [WORD_INDEX_W-1:0] word;
   logic [WORD_INDEX_W-1:0] last_word;
-  logic [      CHIP_W-1:0] last_index;
   logic                    crossing;
   logic                    wrap;
   logic                    need_first;
@@ -57,10 +57,11 @@ module dwk_code_mem
   logic                    arriving;
 
   // Position
-  assign last_index = length - 1'b1;
   assign word = index[CHIP_W-1:BIT_W];
-  assign last_word = last_index[CHIP_W-1:BIT_W];
-  assign last = (index == last_index);
+  assign last_word = WORD_INDEX_W'((length - 1'b1) >> BIT_W);
+  // The next index is kept in its own register, so the last chip is found
+  // without a decrement of the length on the path to the word registers
+  assign last = (index_plus == length);
   assign wrap = advance && last;
   assign crossing = advance && !last && index[BIT_W-1:0] == LAST_BIT;
   assign chip = current_word[0];
@@ -129,6 +130,7 @@ module dwk_code_mem
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       index        <= '0;
+      index_plus   <= CHIP_W'(1);
       current_word <= '0;
       next_word    <= '0;
       first_word   <= '0;
@@ -136,6 +138,7 @@ module dwk_code_mem
       next_valid   <= 1'b0;
     end else if (load) begin
       index      <= '0;
+      index_plus <= CHIP_W'(1);
       loaded     <= 1'b0;
       next_valid <= 1'b0;
     end else begin
@@ -159,7 +162,8 @@ module dwk_code_mem
       end
 
       if (advance) begin
-        index <= last ? '0 : index + 1'b1;
+        index      <= last ? '0 : index_plus;
+        index_plus <= last ? CHIP_W'(1) : index_plus + 1'b1;
       end
     end
   end

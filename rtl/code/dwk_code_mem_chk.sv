@@ -17,7 +17,9 @@ module dwk_code_mem_chk
     input logic loaded,
     input logic next_valid,
     input logic arriving,
-    input logic crossing
+    input logic crossing,
+    input logic [CHIP_W-1:0] index,
+    input logic [CHIP_W-1:0] index_plus
 );
 
   a_one_fetch :
@@ -42,5 +44,9 @@ module dwk_code_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       active && advance && !load |-> loaded && (!crossing || next_valid || arriving))
   else $error("memory code stepped into a word not yet received");
+
+  a_index_plus :
+  assert property (@(posedge clk) disable iff (!rst_n) index_plus == index + 1'b1)
+  else $error("memory code next index %0d out of step with index %0d", index_plus, index);
 
 endmodule
