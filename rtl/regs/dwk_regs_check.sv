@@ -27,7 +27,6 @@ module dwk_regs_check
 );
 
   localparam int PRODUCT_W = EPOCHS_W + CHIP_W;
-  localparam int SCALED_W = PRODUCT_W + 32;
   localparam int FACTOR_W = $clog2(INTEG_MAX_SAMPLES + 1);
   localparam int LIMIT_W = FACTOR_W + 32;
   localparam int CHUNKS = 4;
@@ -229,12 +228,23 @@ module dwk_regs_check
   // ===========================================================================
   // Stage 2: integration length
   // ===========================================================================
-  logic [SCALED_W-1:0] scaled_length;
+  // The scaled length is a whole multiple of 2^32, so its upper bits are
+  // compared with those of the limits, and a fraction rounds the low limit up.
+  logic [FACTOR_W-1:0] length_whole;
+  logic [FACTOR_W-1:0] low_whole;
+  logic                low_fraction;
+  logic [FACTOR_W-1:0] high_whole;
+  logic                unused_high_fraction;
   logic                integration_failed;
 
-  assign scaled_length = {length_product, 32'b0};
-  assign integration_failed = LIMIT_W'(scaled_length) < low_limit
-                           || LIMIT_W'(scaled_length) > high_limit;
+  assign length_whole = FACTOR_W'(length_product);
+  assign low_whole = low_limit[LIMIT_W-1:32];
+  assign low_fraction = low_limit[31:0] != '0;
+  assign high_whole = high_limit[LIMIT_W-1:32];
+  assign unused_high_fraction = ^high_limit[31:0];
+  assign integration_failed = length_whole < low_whole
+                           || length_whole == low_whole && low_fraction
+                           || length_whole > high_whole;
 
   assign done = stage1_valid;
   assign failed = field_failed | (CHECKS'(integration_failed) << CHECK_INTEGRATION);
