@@ -127,6 +127,7 @@ module dwk_code_gen_prove
     if (loaded) begin
       assert (chip == (stage1[STAGES] ^ stage2[STAGES]));
       assert (u_gen.index == count);
+      assert (u_gen.index_plus == count + 1'b1);
       assert (last == (count == length - 1'b1));
       for (int k = 1; k <= STAGES; k++) begin
         assert (u_gen.register1[k-1] == stage1[k]);

@@ -32,6 +32,7 @@ module dwk_code_gen
   logic                  feedback2;
   logic                  reload;
   logic [    CHIP_W-1:0] index;
+  logic [    CHIP_W-1:0] index_plus;
 
   function automatic logic [STAGES_MAX-1:0] stage_order(input logic [STAGES_MAX-1:0] init,
                                                         input logic [3:0] count);
@@ -70,23 +71,29 @@ module dwk_code_gen
   assign feedback1 = ^(register1 & taps1);
   assign feedback2 = ^(register2 & taps2);
   assign chip = output1 ^ output2;
-  assign last = (index == length - 1'b1);
+
+  // The next index has its own register, so the last chip is found without
+  // a decrement of the length ahead of the reload
+  assign last = (index_plus == length);
   assign reload = load || (advance && last);
 
   // Registers and chip index
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      register1 <= '0;
-      register2 <= '0;
-      index     <= '0;
+      register1  <= '0;
+      register2  <= '0;
+      index      <= '0;
+      index_plus <= CHIP_W'(1);
     end else if (reload) begin
-      register1 <= start1;
-      register2 <= start2;
-      index     <= '0;
+      register1  <= start1;
+      register2  <= start2;
+      index      <= '0;
+      index_plus <= CHIP_W'(1);
     end else if (advance) begin
-      register1 <= {register1[STAGES_MAX-2:0], feedback1};
-      register2 <= {register2[STAGES_MAX-2:0], feedback2};
-      index     <= index + 1'b1;
+      register1  <= {register1[STAGES_MAX-2:0], feedback1};
+      register2  <= {register2[STAGES_MAX-2:0], feedback2};
+      index      <= index_plus;
+      index_plus <= index_plus + 1'b1;
     end
   end
 
