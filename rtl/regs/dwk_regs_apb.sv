@@ -199,7 +199,7 @@ module dwk_regs_apb
       busy         <= 1'b1;
       access       <= decode;
       access_err   <= local_err;
-      access_rdata <= (local_err || pwrite) ? '0 : local_rdata;
+      access_rdata <= pwrite ? '0 : local_rdata;
       access_write <= pwrite;
       access_addr  <= {paddr[APB_ADDR_W-1:2], 2'b00};
       access_wdata <= pwdata;
@@ -314,7 +314,9 @@ module dwk_regs_apb
   // Response
   // ===========================================================================
   // The master holds the access phase while busy, so pready does not wait
-  // for psel and penable, which keeps the APB inputs out of its path.
+  // for psel and penable, which keeps the APB inputs out of its path. A
+  // refused local read is zeroed here rather than in the setup cycle, to
+  // keep the error decode off the read data registers.
   assign is_local = !(access.target inside {TARGET_BAND, TARGET_LOOP, TARGET_TM, TARGET_ACQ,
                                             TARGET_HIST, TARGET_CODE});
   assign response = rst_n && busy && (is_local || forward_ack);
@@ -327,7 +329,7 @@ module dwk_regs_apb
     prdata = '0;
     if (response && !access_write) begin
       if (is_local) begin
-        prdata = access_rdata;
+        prdata = access_err ? '0 : access_rdata;
       end else if (!forward_err) begin
         prdata = forward_rdata;
       end
