@@ -59,7 +59,8 @@ OPERATORS = [
     ("data", r">>>", ">>"),
     ("data", r"\^(?!~)", "|"),
     ("data", r"(?<![~!])~(?!\^)", ""),
-    ("data", r"<<(?!=)", ">>"),
+    ("data", r"<<<", ">>>"),
+    ("data", r"(?<!<)<<(?![<=])", ">>"),
 ]
 
 SKIP = re.compile(r"^\s*(//|import|module|endmodule|localparam|parameter|`|input|output|"
