@@ -57,7 +57,10 @@ the share of Section 5 of the test plan. M31 and M33 left the table when
 the finer carrier wipe-off and the split accumulator add removed their lines.
 M39 left the table when the quarter-chip cells removed its line from the
 power unit. M47 and M48 were drawn with ``--kind data`` to restore the data
-shares of the NCO and the acquisition engine.
+shares of the NCO and the acquisition engine. M02 left the table when the
+front-end count was split into registered steps. Its replacement M49 did not
+build, because the script turned an arithmetic left shift into an invalid
+operator, and left the table. The script was corrected and M50 drawn.
 
 .. list-table::
    :header-rows: 1
@@ -74,12 +77,6 @@ shares of the NCO and the acquisition engine.
      - control
      - ``strobe_skew  <= 1'b0;``
      - ``strobe_skew  <= 1'b1;``
-     - test ``fe``
-   * - M02
-     - fe
-     - data
-     - ``count_low  <= count_low + 1'b1;``
-     - ``count_low  <= count_low - 1'b1;``
      - test ``fe``
    * - M03
      - nco
@@ -309,6 +306,12 @@ shares of the NCO and the acquisition engine.
      - ``bin <= bin + 1'b1;``
      - ``bin <= bin - 1'b1;``
      - test ``acq_directed``
+   * - M50
+     - fe
+     - data
+     - ``assign output_i = sum_i + ((position == POSITION_W'(MIDDLE)) ? single_i : double_i);``
+     - ``assign output_i = sum_i - ((position == POSITION_W'(MIDDLE)) ? single_i : double_i);``
+     - test ``fe``
 
 4. Survivors
 ============

@@ -393,19 +393,19 @@ The shares of the current table are listed below.
    * - fe
      - 2
      - 2
-     - M01, M02, M34, M45
+     - M01, M34, M45, M50
    * - nco
      - 3
      - 2
-     - M03, M04, M05, M32, M33
+     - M03, M04, M05, M32, M47
    * - code
      - 4
      - 4
      - M08 to M11, M41 to M44
    * - corr
      - 3
-     - 3
-     - M12 to M15, M17, M31
+     - 2
+     - M12 to M15, M17
    * - trk
      - 3
      - 3
@@ -413,7 +413,7 @@ The shares of the current table are listed below.
    * - acq
      - 2
      - 2
-     - M37 to M40
+     - M37, M38, M40, M48
    * - tm
      - 2
      - 2
