@@ -259,10 +259,10 @@ The results of ``make coverage`` are listed below.
      - Measured
    * - Line points of the RTL
      - 90 %
-     - 96.3 % (876 of 910)
+     - 97.1 % (1,174 of 1,209)
    * - Branch points of the RTL
      - 90 %
-     - 99.4 % (1,117 of 1,124)
+     - 99.4 % (1,165 of 1,172)
    * - Cover points reached
      - every one
      - 3 of 3
@@ -273,6 +273,10 @@ which 22 minutes were the 19 Verilator builds. With two jobs the same build
 and row times add up to about 86 minutes. Both figures were taken under that
 load, at which a build took up to four times as long as at a low load on the
 same machine.
+
+On the same machine at a low load, ``make coverage`` took 13 minutes with
+``JOBS=8`` within a clean-clone run of ``.ci/run`` that took 34 minutes in
+all. A run with two jobs at a low load has not been taken.
 
 A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the
