@@ -834,6 +834,228 @@ module tb_time;
   endtask
 
   // ===========================================================================
+  // Requests that meet in one cycle
+  // ===========================================================================
+
+  // A register-unit write whose setup cycle follows edge complete_edge - 2, so
+  // that it completes at complete_edge
+  task automatic write_at(input longint unsigned complete_edge,
+                          input logic [APB_ADDR_W-1:0] address, input logic [31:0] data);
+    while (u_checks.edge_count + 2 < complete_edge) begin
+      step();
+    end
+    if (u_checks.edge_count + 2 != complete_edge) begin
+      fail($sformatf("bench: write for edge %0d started after edge %0d", complete_edge,
+                     u_checks.edge_count));
+    end
+    write(address, data);
+    if (u_checks.edge_count != complete_edge) begin
+      fail($sformatf("bench: write for edge %0d completed at edge %0d", complete_edge,
+                     u_checks.edge_count));
+    end
+  endtask
+
+  // A PPS edge with no clear near it, which leaves PPS_FIRED set
+  task automatic pps_quiet(input longint unsigned target);
+    write(tm(TM_PPS_LO), target[31:0]);
+    write(tm(TM_PPS_HI), target[63:32]);
+    write(tm(TM_PPS_CTRL), 1);
+    wait_sample(target + 4);
+    step(4);
+  endtask
+
+  // Edge of the tick of target, with regular strobes from the tick of the sample before
+  task automatic wait_before(input longint unsigned target, output longint unsigned tick_edge);
+    wait_sample(target - 1);
+    tick_edge = u_checks.last_tick + 3;
+  endtask
+
+  // W1C of PPS_FIRED completed at offset edges from the edge that sets it, with
+  // the bit clear or already set before. A clear at or before the setting edge
+  // leaves the bit set, a later one clears it. The setting edge is taken from
+  // irq on a pulse with no clear, because the specification sets the bit at the
+  // rising edge of pps_out without saying whether it reads set in the first
+  // cycle of the pulse or in the second.
+  task automatic test_irq_clear();
+    localparam logic [31:0] FIRED = 32'(1) << IRQ_PPS_FIRED;
+    localparam int unsigned RISE_AFTER_TICK = 4;
+    logic [31:0] value;
+    longint unsigned target;
+    longint unsigned tick_edge;
+    longint unsigned irq_edge;
+    int unsigned set_after_rise;
+    reset_block(tm(TM_PPS_CTRL), 0);
+    write(IRQ_ENABLE, FIRED);
+
+    // A fraction next to one sample puts the rise four cycles after the tick
+    write(tm(TM_PPS_FRAC), 32'hFFFF_FFFF);
+    write(tm(TM_PPS_WIDTH), 2);
+
+    // Setting edge, from the first cycle with irq high
+    target = u_checks.sample_now + 20;
+    write(tm(TM_PPS_LO), target[31:0]);
+    write(tm(TM_PPS_HI), target[63:32]);
+    write(tm(TM_PPS_CTRL), 1);
+    wait_before(target, tick_edge);
+    while (irq !== 1'b1 && u_checks.edge_count < tick_edge + 20) begin
+      step();
+    end
+    irq_edge = u_checks.edge_count;
+    if (u_checks.pps_rise != tick_edge + RISE_AFTER_TICK) begin
+      fail($sformatf("bench: PPS rise expected at edge %0d, model has %0d",
+                     tick_edge + RISE_AFTER_TICK, u_checks.pps_rise));
+    end
+    if (irq !== 1'b1 || irq_edge < u_checks.pps_rise + 1 || irq_edge > u_checks.pps_rise + 2) begin
+      fail($sformatf("irq %b at edge %0d with pps_out rising at edge %0d", irq, irq_edge,
+                     u_checks.pps_rise));
+    end
+    set_after_rise = int'(irq_edge - 1 - u_checks.pps_rise);
+    $display("PPS_FIRED reads set %0d cycles after pps_out rises, irq one cycle later",
+             set_after_rise);
+    wait_sample(target + 6);
+
+    for (int offset = -3; offset <= 2; offset++) begin
+      for (int held = 0; held < 2; held++) begin
+        longint unsigned set_edge;
+        bit expected = offset <= 0;
+        if (held != 0) begin
+          pps_quiet(u_checks.sample_now + 20);
+          check(IRQ_STATUS, FIRED, FIRED);
+        end else begin
+          clear_causes();
+          check(IRQ_STATUS, 0, FIRED);
+        end
+        target = u_checks.sample_now + 20;
+        write(tm(TM_PPS_LO), target[31:0]);
+        write(tm(TM_PPS_HI), target[63:32]);
+        write(tm(TM_PPS_CTRL), 1);
+        wait_before(target, tick_edge);
+        set_edge = tick_edge + RISE_AFTER_TICK + set_after_rise;
+        write_at(set_edge + longint'(offset), IRQ_STATUS, FIRED);
+        if (offset <= 0) begin
+          while (u_checks.edge_count < set_edge + 1) begin
+            step();
+          end
+          if (irq !== 1'b1) begin
+            fail($sformatf("clear %0d edges from the PPS_FIRED edge (held %0d): irq %b in the cycle after",
+                           offset, held, irq));
+          end
+        end
+        step(6);
+        read(IRQ_STATUS, value);
+        if (value[IRQ_PPS_FIRED] !== expected || irq !== expected) begin
+          fail($sformatf("clear %0d edges from the PPS_FIRED edge (held %0d): PPS_FIRED %b irq %b, expected %b",
+                         offset, held, value[IRQ_PPS_FIRED], irq, expected));
+        end else begin
+          $display("clear %0d edges from the PPS_FIRED edge (held %0d): PPS_FIRED %b", offset,
+                   held, expected);
+        end
+        wait_sample(target + 6);
+      end
+    end
+    write(IRQ_ENABLE, 0);
+    clear_causes();
+  endtask
+
+  // EVENT_LO pops with their setup cycle swept across the arrival of a new tag,
+  // one older tag held. The pop returns the older tag and the new one stays.
+  task automatic test_event_pop();
+    logic [31:0] unused;
+    reset_block(tm(TM_EVENT_LEVEL), 0);
+    clear_causes();
+    u_checks.event_settle_guard = 1'b0;
+    for (int offset = -4; offset <= 28; offset++) begin
+      longint unsigned base;
+      mark();
+      step(20);
+      check(tm(TM_EVENT_LEVEL), 1, 32'hF);
+      base = u_checks.edge_count + 8;
+      fork
+        begin
+          while (u_checks.edge_count + 1 < base) begin
+            step();
+          end
+          event_in = 1'b1;
+          step();
+          event_in = 1'b0;
+        end
+        begin
+          while (u_checks.edge_count < base + longint'(offset)) begin
+            step();
+          end
+          read(tm(TM_EVENT_LO), unused);
+        end
+      join
+      step(20);
+      check(tm(TM_EVENT_LEVEL), 1, 32'hF);
+      read(tm(TM_EVENT_LO), unused);
+      read(tm(TM_EVENT_HI), unused);
+      read(tm(TM_EVENT_PHASE), unused);
+      check(tm(TM_EVENT_LEVEL), 0, 32'hF);
+    end
+    check(IRQ_STATUS, 32'(1) << IRQ_EVENT, (32'(1) << IRQ_EVENT) | (32'(1) << IRQ_EVENT_OVERFLOW));
+    u_checks.event_settle_guard = 1'b1;
+    $display("%0d pops swept across a tag, %0d tags", 33, u_checks.event_tags);
+  endtask
+
+  // TIME_LO read with its setup cycle on the current edge, then TIME_HI and STATUS
+  task automatic time_at_edge();
+    longint unsigned sample = u_checks.sample_now;
+    int unsigned phase = u_checks.phase_now;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] status;
+    read(APB_ADDR_W'(REG_TIME_LO), low);
+    read(APB_ADDR_W'(REG_TIME_HI), high);
+    read(APB_ADDR_W'(REG_STATUS), status);
+    if ({high, low} !== sample || status[3:0] !== 4'(phase)) begin
+      fail($sformatf("TIME %0d STATUS %0d read in a cycle of sample %0d phase %0d", {high, low},
+                     status[3:0], sample, phase));
+    end
+  endtask
+
+  // Time reads against the tick, at every phase and across the rollover of the low word
+  task automatic time_sweep(input int unsigned samples);
+    for (int round = 0; round < samples; round++) begin
+      for (int unsigned phase = 0; phase < 3; phase++) begin
+        wait_phase(phase);
+        time_at_edge();
+      end
+    end
+  endtask
+
+  task automatic test_time_read();
+    localparam longint unsigned ROLLOVERS[2] = '{64'h0000_0001_0000_0000, 64'h0000_0002_0000_0000};
+    reset_block(APB_ADDR_W'(REG_TIME_LO), 0);
+    time_sweep(4);
+
+    // Phases 3 to 15 and saturated, in a long gap between ticks
+    for (int unsigned phase = 0; phase <= 20; phase++) begin
+      longint unsigned sample = u_checks.sample_now + 3;
+      spacing_after[sample] = 22;
+      wait_sample(sample);
+      while (u_checks.edge_count - u_checks.last_tick != phase) begin
+        step();
+      end
+      time_at_edge();
+    end
+
+    // A TIME_LO setup on the tick of the first sample of a new low word and
+    // on the samples around it, at every phase
+    for (int unsigned phase = 0; phase < 3; phase++) begin
+      foreach (ROLLOVERS[index]) begin
+        reset_block(APB_ADDR_W'(REG_TIME_LO), 0, ROLLOVERS[index] - 16);
+        for (longint offset = -3; offset <= 3; offset += 3) begin
+          wait_sample(ROLLOVERS[index] + offset);
+          step(phase);
+          time_at_edge();
+        end
+      end
+    end
+    time_sweep(4);
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -850,6 +1072,9 @@ module tb_time;
       "epochs": test_epochs();
       "pps_tick": test_pps_tick();
       "epochs_tick": test_epochs_tick();
+      "irq_clear": test_irq_clear();
+      "event_pop": test_event_pop();
+      "time_read": test_time_read();
       default: $fatal(1, "unknown test %s", name);
     endcase
     step(20);

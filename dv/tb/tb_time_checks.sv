@@ -148,6 +148,9 @@ module tb_time_checks
   int unsigned event_tags = 0;
   int unsigned event_drops = 0;
 
+  // Cleared by a bench that pops on purpose while a tag is in flight
+  bit event_settle_guard = 1'b1;
+
   // Interrupt line and forwarded accesses
   logic [31:0] irq_enable = '0;
   longint unsigned irq_enable_edge = 0;
@@ -508,7 +511,7 @@ module tb_time_checks
         end
       end
       TM_EVENT_LO: begin
-        if (edge_count < event_last_edge + EVENT_SETTLE) begin
+        if (event_settle_guard && edge_count < event_last_edge + EVENT_SETTLE) begin
           fail("bench: EVENT_LO popped while a tag may be in flight");
         end
         if (event_queue.size() == 0) begin
