@@ -326,6 +326,9 @@ module tb_top;
         seg++;
         continue;
       end
+      if (line == "\n") begin
+        continue;
+      end
       if ($sscanf(line, "%d %d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
                   band, channel, mask, words[0], words[1], words[2], words[3], words[4],
                   words[5], words[6], words[7], words[8], words[9], words[10], words[11],
