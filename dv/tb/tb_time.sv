@@ -17,6 +17,10 @@ module tb_time;
   localparam int unsigned ATTEMPTS = 40;
   localparam logic [31:0] ALL_CAUSES = 32'h001F_FFFC;
 
+  // Triggers of an interrupt cause
+  localparam int TRIGGER_EVENT = 0;
+  localparam int TRIGGER_STROBE = 1;
+
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS = APB_ADDR_W'(REG_IRQ_STATUS);
   localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE = APB_ADDR_W'(REG_IRQ_ENABLE);
 
@@ -97,6 +101,7 @@ module tb_time;
   bit strobes_held = 1'b0;
   longint unsigned drive_sample = 0;
   int unsigned countdown = 0;
+  longint unsigned extra_strobe_edge = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -113,6 +118,11 @@ module tb_time;
     end else begin
       fe_strobe <= '0;
       countdown--;
+    end
+
+    // A stray strobe sampled at extra_strobe_edge, outside the schedule
+    if (rst_n && extra_strobe_edge != 0 && cycle + 2 == extra_strobe_edge) begin
+      fe_strobe <= '1;
     end
   end
 
@@ -951,6 +961,115 @@ module tb_time;
                    held, expected);
         end
         wait_sample(target + 6);
+      end
+    end
+
+    // The same for a tag written to the event FIFO and for a stray strobe
+    clear_sweep(TRIGGER_EVENT, IRQ_EVENT);
+    clear_sweep(TRIGGER_STROBE, IRQ_STROBE_FAULT);
+    write(IRQ_ENABLE, 0);
+    clear_causes();
+  endtask
+
+  // Event tag or stray strobe sampled at edge trigger_edge
+  task automatic trigger_at(input int kind, input longint unsigned trigger_edge);
+    if (kind == TRIGGER_STROBE) begin
+      extra_strobe_edge = trigger_edge;
+      while (u_checks.edge_count < trigger_edge) begin
+        step();
+      end
+      extra_strobe_edge = 0;
+    end else begin
+      while (u_checks.edge_count + 1 < trigger_edge) begin
+        step();
+      end
+      event_in = 1'b1;
+      step();
+      event_in = 1'b0;
+    end
+  endtask
+
+  // A trigger edge at least lead edges ahead, one cycle after a tick so that a
+  // stray strobe there is a fault
+  function automatic longint unsigned trigger_edge(input int unsigned lead);
+    longint unsigned edge_number = u_checks.last_tick + 1;
+    while (edge_number < u_checks.edge_count + lead) begin
+      edge_number += 3;
+    end
+    return edge_number;
+  endfunction
+
+  task automatic drain_events();
+    logic [31:0] level;
+    logic [31:0] unused;
+    step(20);
+    read(tm(TM_EVENT_LEVEL), level);
+    for (int index = 0; index < level[3:0]; index++) begin
+      read(tm(TM_EVENT_LO), unused);
+      read(tm(TM_EVENT_HI), unused);
+      read(tm(TM_EVENT_PHASE), unused);
+    end
+  endtask
+
+  // The same sweep of a W1C clear for EVENT and STROBE_FAULT, whose setting
+  // edge is measured from irq after a trigger at a known edge
+  task automatic clear_sweep(input int kind, input int cause);
+    logic [31:0] bit_mask = 32'(1) << cause;
+    logic [31:0] value;
+    longint unsigned start;
+    longint unsigned irq_edge;
+    int unsigned latency;
+    string name = kind == TRIGGER_STROBE ? "STROBE_FAULT" : "EVENT";
+    clear_causes();
+    write(IRQ_ENABLE, bit_mask);
+
+    // Latency from the trigger to the setting edge
+    start = trigger_edge(8);
+    trigger_at(kind, start);
+    while (irq !== 1'b1 && u_checks.edge_count < start + 40) begin
+      step();
+    end
+    if (irq !== 1'b1) begin
+      fail($sformatf("%s: irq still low %0d edges after the trigger", name, 40));
+      return;
+    end
+    irq_edge = u_checks.edge_count;
+    latency = int'(irq_edge - 1 - start);
+    $display("%s reads set %0d cycles after the edge that samples its trigger", name, latency);
+    if (kind == TRIGGER_EVENT) begin
+      drain_events();
+    end
+
+    for (int offset = -3; offset <= 2; offset++) begin
+      for (int held = 0; held < 2; held++) begin
+        longint unsigned set_edge;
+        bit expected = offset <= 0;
+        if (held != 0) begin
+          trigger_at(kind, trigger_edge(4));
+          step(40);
+          check(IRQ_STATUS, bit_mask, bit_mask);
+        end else begin
+          clear_causes();
+          check(IRQ_STATUS, 0, bit_mask);
+        end
+        start = trigger_edge(12);
+        set_edge = start + latency;
+        fork
+          trigger_at(kind, start);
+          write_at(set_edge + longint'(offset), IRQ_STATUS, bit_mask);
+        join
+        step(6);
+        read(IRQ_STATUS, value);
+        if (value[cause] !== expected || irq !== expected) begin
+          fail($sformatf("clear %0d edges from the %s edge (held %0d): %s %b irq %b, expected %b",
+                         offset, name, held, name, value[cause], irq, expected));
+        end else begin
+          $display("clear %0d edges from the %s edge (held %0d): %s %b", offset, name, held, name,
+                   expected);
+        end
+        if (kind == TRIGGER_EVENT) begin
+          drain_events();
+        end
       end
     end
     write(IRQ_ENABLE, 0);
