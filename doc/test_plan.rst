@@ -171,6 +171,45 @@ in every cycle of a reset.
        (``top_errors_reset``), CODE_STATUS (``top_code_clear_s``) and
        ACQ_STATUS (``top_reset_acq_s``), each at its reset value
 
+2.2 Requests That Meet
+----------------------
+
+The meeting points of the interface specification (Section 9 and the
+register sections) that the tests below drive at the top level, with the
+collision placed on one cycle by the testbench, are listed below. Where the
+specification gives no latency for an event, the testbench first measures
+the cycle in which the bit reads set from ``irq`` on a trigger with no clear
+near it, and then places the clear on that cycle and on the cycles around it.
+The outcome checked in every case is the one the specification states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Meeting
+     - Tests and outcome checked
+   * - IRQ_STATUS bit cleared in the cycle it is set
+     - ``top_irq_clear``. A W1C write of PPS_FIRED, EVENT or STROBE_FAULT
+       completes three cycles before to two cycles after the setting edge,
+       with the bit clear or already set before. A clear at or before the
+       setting edge leaves the bit and ``irq`` set, a later one clears both
+   * - Event FIFO pop against a tag write
+     - ``top_event_pop``. EVENT_LO pops with their setup swept over 33
+       cycles across the arrival of a tag, one older tag held. The pop returns
+       the older tag, and the new tag stays with the sample count and phase of
+       its edge
+   * - TIME_LO read against a tick
+     - ``top_time_read`` (build D). Reads set up at cycle phases 0 to 15
+       and saturated, and on the tick of the first sample of a new low word
+       (counts 2^32 and 2^33) and the samples around it. TIME_LO, TIME_HI and
+       STATUS give the count and phase of the setup cycle
+   * - ACQ_CMD against a full job or result queue
+     - ``top_acq_queue_s``. A PUSH to a full job queue is refused with
+       ACQ_QUEUE_FULL, ABORT with PUSH on the full queue aborts, empties and
+       then pushes, PUSH with POP and no result is refused whole, and an
+       ABORTED result that finds the result queue full is dropped with no
+       ACQ_DONE
+
 3. Coverage
 ===========
 
