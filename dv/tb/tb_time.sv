@@ -847,14 +847,16 @@ module tb_time;
   // Requests that meet in one cycle
   // ===========================================================================
 
-  // A register-unit write whose setup cycle follows edge complete_edge - 2, so
-  // that it completes at complete_edge
+  // A write whose setup cycle is placed so that it completes at complete_edge,
+  // two edges after the setup for the register unit and three for a forwarded
+  // register of dwk_tm
   task automatic write_at(input longint unsigned complete_edge,
                           input logic [APB_ADDR_W-1:0] address, input logic [31:0] data);
-    while (u_checks.edge_count + 2 < complete_edge) begin
+    int unsigned lead = address >= ADDR_TM ? 3 : 2;
+    while (u_checks.edge_count + lead < complete_edge) begin
       step();
     end
-    if (u_checks.edge_count + 2 != complete_edge) begin
+    if (u_checks.edge_count + lead != complete_edge) begin
       fail($sformatf("bench: write for edge %0d started after edge %0d", complete_edge,
                      u_checks.edge_count));
     end
@@ -1076,6 +1078,76 @@ module tb_time;
     clear_causes();
   endtask
 
+  // PPS commands applied after the tick of an armed sample: between the tick and
+  // the rise, the earlier edge proceeds and the new command waits for its own
+  // sample; a new sample that ticks while the output is high extends the pulse
+  task automatic test_pps_overlap();
+    longint unsigned first;
+    longint unsigned second;
+    longint unsigned tick_edge;
+    int unsigned edges;
+    reset_block(tm(TM_PPS_CTRL), 0);
+    clear_causes();
+    for (int unsigned after = 1; after <= 4; after++) begin
+      edges = u_checks.pps_edges;
+      write(tm(TM_PPS_FRAC), 32'hFFFF_FFFF);
+      write(tm(TM_PPS_WIDTH), 3);
+      first = u_checks.sample_now + 30;
+      second = first + 12;
+      write(tm(TM_PPS_LO), first[31:0]);
+      write(tm(TM_PPS_HI), first[63:32]);
+      write(tm(TM_PPS_CTRL), 1);
+
+      // The armed command holds its own sample and fraction
+      write(tm(TM_PPS_LO), second[31:0]);
+      write(tm(TM_PPS_HI), second[63:32]);
+      write(tm(TM_PPS_FRAC), 32'h5555_5555);
+      wait_before(first, tick_edge);
+      write_at(tick_edge + after, tm(TM_PPS_CTRL), 1);
+      check(tm(TM_PPS_CTRL), 1, 1);
+      wait_sample(second + 8);
+      step(6);
+      if (u_checks.pps_edges != edges + 2) begin
+        fail($sformatf("command applied %0d cycles after the tick of an armed sample: %0d edges",
+                       after, u_checks.pps_edges - edges));
+      end
+      check(tm(TM_PPS_RESIDUAL), u_checks.pps_residual);
+      check(tm(TM_PPS_CTRL), 0, 1);
+      $display("command applied %0d cycles after the tick of an armed sample: two edges", after);
+    end
+
+    // Extension: the second sample ticks inside the first pulse and ends later
+    for (int unsigned depth = 4; depth <= 8; depth += 4) begin
+      int unsigned extensions = u_checks.pps_extensions;
+      edges = u_checks.pps_edges;
+      write(tm(TM_PPS_FRAC), 0);
+      write(tm(TM_PPS_WIDTH), 10);
+      first = u_checks.sample_now + 30;
+      second = first + depth;
+      write(tm(TM_PPS_LO), first[31:0]);
+      write(tm(TM_PPS_HI), first[63:32]);
+      write(tm(TM_PPS_CTRL), 1);
+      write(tm(TM_PPS_LO), second[31:0]);
+      write(tm(TM_PPS_HI), second[63:32]);
+      wait_sample(first);
+      write(tm(TM_PPS_WIDTH), 12);
+      write(tm(TM_PPS_CTRL), 1);
+      if (u_checks.sample_now + 2 > second) begin
+        fail("bench: second PPS command completed too late");
+      end
+      wait_sample(second + 16);
+      step(6);
+      if (u_checks.pps_edges != edges + 1 || u_checks.pps_extensions != extensions + 1) begin
+        fail($sformatf("PPS sample ticking %0d samples into a pulse: %0d edges, %0d extensions",
+                       depth, u_checks.pps_edges - edges,
+                       u_checks.pps_extensions - extensions));
+      end
+      check(tm(TM_PPS_CTRL), 0, 1);
+      $display("PPS sample ticking %0d samples into a pulse: one pulse to sample %0d", depth,
+               second + 12);
+    end
+  endtask
+
   // EVENT_LO pops with their setup cycle swept across the arrival of a new tag,
   // one older tag held. The pop returns the older tag and the new one stays.
   task automatic test_event_pop();
@@ -1194,6 +1266,7 @@ module tb_time;
       "irq_clear": test_irq_clear();
       "event_pop": test_event_pop();
       "time_read": test_time_read();
+      "pps_overlap": test_pps_overlap();
       default: $fatal(1, "unknown test %s", name);
     endcase
     step(20);

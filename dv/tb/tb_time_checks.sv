@@ -136,6 +136,7 @@ module tb_time_checks
   longint unsigned pps_rise_edge = 0;
   int unsigned pps_edges = 0;
   int unsigned pps_late_count = 0;
+  int unsigned pps_extensions = 0;
   longint pps_last_margin = 0;
 
   // Event tagger
@@ -267,7 +268,14 @@ module tb_time_checks
 
   function automatic void on_tick(longint unsigned sample);
     // PPS
-    if (pps_armed && sample == pps_sample) begin
+    if (pps_armed && sample == pps_sample && expect_pps) begin
+      // A new sample while the output is high only moves the fall
+      pps_armed = 1'b0;
+      pps_fall_pending = 1'b1;
+      pps_fall_set = 1'b0;
+      pps_fall_sample = sample + pps_armed_width;
+      pps_extensions++;
+    end else if (pps_armed && sample == pps_sample) begin
       logic [33:0] triple = 34'(pps_armed_frac) * 34'd3;
       int unsigned whole = int'(triple[33:32]) + (triple[31:0] != 0);
       pps_armed = 1'b0;
