@@ -17,6 +17,10 @@ module tb_time;
   localparam int unsigned ATTEMPTS = 40;
   localparam logic [31:0] ALL_CAUSES = 32'h001F_FFFC;
 
+  // Triggers of an interrupt cause
+  localparam int TRIGGER_EVENT = 0;
+  localparam int TRIGGER_STROBE = 1;
+
   localparam logic [APB_ADDR_W-1:0] IRQ_STATUS = APB_ADDR_W'(REG_IRQ_STATUS);
   localparam logic [APB_ADDR_W-1:0] IRQ_ENABLE = APB_ADDR_W'(REG_IRQ_ENABLE);
 
@@ -97,6 +101,7 @@ module tb_time;
   bit strobes_held = 1'b0;
   longint unsigned drive_sample = 0;
   int unsigned countdown = 0;
+  longint unsigned extra_strobe_edge = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -113,6 +118,11 @@ module tb_time;
     end else begin
       fe_strobe <= '0;
       countdown--;
+    end
+
+    // A stray strobe sampled at extra_strobe_edge, outside the schedule
+    if (rst_n && extra_strobe_edge != 0 && cycle + 2 == extra_strobe_edge) begin
+      fe_strobe <= '1;
     end
   end
 
@@ -834,6 +844,409 @@ module tb_time;
   endtask
 
   // ===========================================================================
+  // Requests that meet in one cycle
+  // ===========================================================================
+
+  // A write whose setup cycle is placed so that it completes at complete_edge,
+  // two edges after the setup for the register unit and three for a forwarded
+  // register of dwk_tm
+  task automatic write_at(input longint unsigned complete_edge,
+                          input logic [APB_ADDR_W-1:0] address, input logic [31:0] data);
+    int unsigned lead = address >= ADDR_TM ? 3 : 2;
+    while (u_checks.edge_count + lead < complete_edge) begin
+      step();
+    end
+    if (u_checks.edge_count + lead != complete_edge) begin
+      fail($sformatf("bench: write for edge %0d started after edge %0d", complete_edge,
+                     u_checks.edge_count));
+    end
+    write(address, data);
+    if (u_checks.edge_count != complete_edge) begin
+      fail($sformatf("bench: write for edge %0d completed at edge %0d", complete_edge,
+                     u_checks.edge_count));
+    end
+  endtask
+
+  // A PPS edge with no clear near it, which leaves PPS_FIRED set
+  task automatic pps_quiet(input longint unsigned target);
+    write(tm(TM_PPS_LO), target[31:0]);
+    write(tm(TM_PPS_HI), target[63:32]);
+    write(tm(TM_PPS_CTRL), 1);
+    wait_sample(target + 4);
+    step(4);
+  endtask
+
+  // Edge of the tick of target, with regular strobes from the tick of the sample before
+  task automatic wait_before(input longint unsigned target, output longint unsigned tick_edge);
+    wait_sample(target - 1);
+    tick_edge = u_checks.last_tick + 3;
+  endtask
+
+  // W1C of PPS_FIRED completed at offset edges from the edge that sets it, with
+  // the bit clear or already set before. A clear at or before the setting edge
+  // leaves the bit set, a later one clears it. The setting edge is taken from
+  // irq on a pulse with no clear, because the specification sets the bit at the
+  // rising edge of pps_out without saying whether it reads set in the first
+  // cycle of the pulse or in the second.
+  task automatic test_irq_clear();
+    localparam logic [31:0] FIRED = 32'(1) << IRQ_PPS_FIRED;
+    localparam int unsigned RISE_AFTER_TICK = 4;
+    logic [31:0] value;
+    longint unsigned target;
+    longint unsigned tick_edge;
+    longint unsigned irq_edge;
+    int unsigned set_after_rise;
+    reset_block(tm(TM_PPS_CTRL), 0);
+    write(IRQ_ENABLE, FIRED);
+
+    // A fraction next to one sample puts the rise four cycles after the tick
+    write(tm(TM_PPS_FRAC), 32'hFFFF_FFFF);
+    write(tm(TM_PPS_WIDTH), 2);
+
+    // Setting edge, from the first cycle with irq high
+    target = u_checks.sample_now + 20;
+    write(tm(TM_PPS_LO), target[31:0]);
+    write(tm(TM_PPS_HI), target[63:32]);
+    write(tm(TM_PPS_CTRL), 1);
+    wait_before(target, tick_edge);
+    while (irq !== 1'b1 && u_checks.edge_count < tick_edge + 20) begin
+      step();
+    end
+    irq_edge = u_checks.edge_count;
+    if (u_checks.pps_rise != tick_edge + RISE_AFTER_TICK) begin
+      fail($sformatf("bench: PPS rise expected at edge %0d, model has %0d",
+                     tick_edge + RISE_AFTER_TICK, u_checks.pps_rise));
+    end
+    if (irq !== 1'b1 || irq_edge < u_checks.pps_rise + 1 || irq_edge > u_checks.pps_rise + 2) begin
+      fail($sformatf("irq %b at edge %0d with pps_out rising at edge %0d", irq, irq_edge,
+                     u_checks.pps_rise));
+    end
+    set_after_rise = int'(irq_edge - 1 - u_checks.pps_rise);
+    $display("PPS_FIRED reads set %0d cycles after pps_out rises, irq one cycle later",
+             set_after_rise);
+    wait_sample(target + 6);
+
+    for (int offset = -3; offset <= 2; offset++) begin
+      for (int held = 0; held < 2; held++) begin
+        longint unsigned set_edge;
+        bit expected = offset <= 0;
+        if (held != 0) begin
+          pps_quiet(u_checks.sample_now + 20);
+          check(IRQ_STATUS, FIRED, FIRED);
+        end else begin
+          clear_causes();
+          check(IRQ_STATUS, 0, FIRED);
+        end
+        target = u_checks.sample_now + 20;
+        write(tm(TM_PPS_LO), target[31:0]);
+        write(tm(TM_PPS_HI), target[63:32]);
+        write(tm(TM_PPS_CTRL), 1);
+        wait_before(target, tick_edge);
+        set_edge = tick_edge + RISE_AFTER_TICK + set_after_rise;
+        write_at(set_edge + longint'(offset), IRQ_STATUS, FIRED);
+        if (offset <= 0) begin
+          while (u_checks.edge_count < set_edge + 1) begin
+            step();
+          end
+          if (irq !== 1'b1) begin
+            fail($sformatf("clear %0d edges from the PPS_FIRED edge (held %0d): irq %b in the cycle after",
+                           offset, held, irq));
+          end
+        end
+        step(6);
+        read(IRQ_STATUS, value);
+        if (value[IRQ_PPS_FIRED] !== expected || irq !== expected) begin
+          fail($sformatf("clear %0d edges from the PPS_FIRED edge (held %0d): PPS_FIRED %b irq %b, expected %b",
+                         offset, held, value[IRQ_PPS_FIRED], irq, expected));
+        end else begin
+          $display("clear %0d edges from the PPS_FIRED edge (held %0d): PPS_FIRED %b", offset,
+                   held, expected);
+        end
+        wait_sample(target + 6);
+      end
+    end
+
+    // The same for a tag written to the event FIFO and for a stray strobe
+    clear_sweep(TRIGGER_EVENT, IRQ_EVENT);
+    clear_sweep(TRIGGER_STROBE, IRQ_STROBE_FAULT);
+    write(IRQ_ENABLE, 0);
+    clear_causes();
+  endtask
+
+  // Event tag or stray strobe sampled at edge trigger_edge
+  task automatic trigger_at(input int kind, input longint unsigned trigger_edge);
+    if (kind == TRIGGER_STROBE) begin
+      extra_strobe_edge = trigger_edge;
+      while (u_checks.edge_count < trigger_edge) begin
+        step();
+      end
+      extra_strobe_edge = 0;
+    end else begin
+      while (u_checks.edge_count + 1 < trigger_edge) begin
+        step();
+      end
+      event_in = 1'b1;
+      step();
+      event_in = 1'b0;
+    end
+  endtask
+
+  // A trigger edge at least lead edges ahead, one cycle after a tick so that a
+  // stray strobe there is a fault
+  function automatic longint unsigned trigger_edge(input int unsigned lead);
+    longint unsigned edge_number = u_checks.last_tick + 1;
+    while (edge_number < u_checks.edge_count + lead) begin
+      edge_number += 3;
+    end
+    return edge_number;
+  endfunction
+
+  task automatic drain_events();
+    logic [31:0] level;
+    logic [31:0] unused;
+    step(20);
+    read(tm(TM_EVENT_LEVEL), level);
+    for (int index = 0; index < level[3:0]; index++) begin
+      read(tm(TM_EVENT_LO), unused);
+      read(tm(TM_EVENT_HI), unused);
+      read(tm(TM_EVENT_PHASE), unused);
+    end
+  endtask
+
+  // The same sweep of a W1C clear for EVENT and STROBE_FAULT, whose setting
+  // edge is measured from irq after a trigger at a known edge
+  task automatic clear_sweep(input int kind, input int cause);
+    logic [31:0] bit_mask = 32'(1) << cause;
+    logic [31:0] value;
+    longint unsigned start;
+    longint unsigned irq_edge;
+    int unsigned latency;
+    string name = kind == TRIGGER_STROBE ? "STROBE_FAULT" : "EVENT";
+    clear_causes();
+    write(IRQ_ENABLE, bit_mask);
+
+    // Latency from the trigger to the setting edge
+    start = trigger_edge(8);
+    trigger_at(kind, start);
+    while (irq !== 1'b1 && u_checks.edge_count < start + 40) begin
+      step();
+    end
+    if (irq !== 1'b1) begin
+      fail($sformatf("%s: irq still low %0d edges after the trigger", name, 40));
+      return;
+    end
+    irq_edge = u_checks.edge_count;
+    latency = int'(irq_edge - 1 - start);
+    $display("%s reads set %0d cycles after the edge that samples its trigger", name, latency);
+    if (kind == TRIGGER_EVENT) begin
+      drain_events();
+    end
+
+    for (int offset = -3; offset <= 2; offset++) begin
+      for (int held = 0; held < 2; held++) begin
+        longint unsigned set_edge;
+        bit expected = offset <= 0;
+        if (held != 0) begin
+          trigger_at(kind, trigger_edge(4));
+          step(40);
+          check(IRQ_STATUS, bit_mask, bit_mask);
+        end else begin
+          clear_causes();
+          check(IRQ_STATUS, 0, bit_mask);
+        end
+        start = trigger_edge(12);
+        set_edge = start + latency;
+        fork
+          trigger_at(kind, start);
+          write_at(set_edge + longint'(offset), IRQ_STATUS, bit_mask);
+        join
+        step(6);
+        read(IRQ_STATUS, value);
+        if (value[cause] !== expected || irq !== expected) begin
+          fail($sformatf("clear %0d edges from the %s edge (held %0d): %s %b irq %b, expected %b",
+                         offset, name, held, name, value[cause], irq, expected));
+        end else begin
+          $display("clear %0d edges from the %s edge (held %0d): %s %b", offset, name, held, name,
+                   expected);
+        end
+        if (kind == TRIGGER_EVENT) begin
+          drain_events();
+        end
+      end
+    end
+    write(IRQ_ENABLE, 0);
+    clear_causes();
+  endtask
+
+  // PPS commands applied after the tick of an armed sample: between the tick and
+  // the rise, the earlier edge proceeds and the new command waits for its own
+  // sample; a new sample that ticks while the output is high extends the pulse
+  task automatic test_pps_overlap();
+    longint unsigned first;
+    longint unsigned second;
+    longint unsigned tick_edge;
+    int unsigned edges;
+    reset_block(tm(TM_PPS_CTRL), 0);
+    clear_causes();
+    for (int unsigned after = 1; after <= 4; after++) begin
+      edges = u_checks.pps_edges;
+      write(tm(TM_PPS_FRAC), 32'hFFFF_FFFF);
+      write(tm(TM_PPS_WIDTH), 3);
+      first = u_checks.sample_now + 30;
+      second = first + 12;
+      write(tm(TM_PPS_LO), first[31:0]);
+      write(tm(TM_PPS_HI), first[63:32]);
+      write(tm(TM_PPS_CTRL), 1);
+
+      // The armed command holds its own sample and fraction
+      write(tm(TM_PPS_LO), second[31:0]);
+      write(tm(TM_PPS_HI), second[63:32]);
+      write(tm(TM_PPS_FRAC), 32'h5555_5555);
+      wait_before(first, tick_edge);
+      write_at(tick_edge + after, tm(TM_PPS_CTRL), 1);
+      check(tm(TM_PPS_CTRL), 1, 1);
+      wait_sample(second + 8);
+      step(6);
+      if (u_checks.pps_edges != edges + 2) begin
+        fail($sformatf("command applied %0d cycles after the tick of an armed sample: %0d edges",
+                       after, u_checks.pps_edges - edges));
+      end
+      check(tm(TM_PPS_RESIDUAL), u_checks.pps_residual);
+      check(tm(TM_PPS_CTRL), 0, 1);
+      $display("command applied %0d cycles after the tick of an armed sample: two edges", after);
+    end
+
+    // Extension: the second sample ticks inside the first pulse and ends later
+    for (int unsigned depth = 4; depth <= 8; depth += 4) begin
+      int unsigned extensions = u_checks.pps_extensions;
+      edges = u_checks.pps_edges;
+      write(tm(TM_PPS_FRAC), 0);
+      write(tm(TM_PPS_WIDTH), 10);
+      first = u_checks.sample_now + 30;
+      second = first + depth;
+      write(tm(TM_PPS_LO), first[31:0]);
+      write(tm(TM_PPS_HI), first[63:32]);
+      write(tm(TM_PPS_CTRL), 1);
+      write(tm(TM_PPS_LO), second[31:0]);
+      write(tm(TM_PPS_HI), second[63:32]);
+      wait_sample(first);
+      write(tm(TM_PPS_WIDTH), 12);
+      write(tm(TM_PPS_CTRL), 1);
+      if (u_checks.sample_now + 2 > second) begin
+        fail("bench: second PPS command completed too late");
+      end
+      wait_sample(second + 16);
+      step(6);
+      if (u_checks.pps_edges != edges + 1 || u_checks.pps_extensions != extensions + 1) begin
+        fail($sformatf("PPS sample ticking %0d samples into a pulse: %0d edges, %0d extensions",
+                       depth, u_checks.pps_edges - edges,
+                       u_checks.pps_extensions - extensions));
+      end
+      check(tm(TM_PPS_CTRL), 0, 1);
+      $display("PPS sample ticking %0d samples into a pulse: one pulse to sample %0d", depth,
+               second + 12);
+    end
+  endtask
+
+  // EVENT_LO pops with their setup cycle swept across the arrival of a new tag,
+  // one older tag held. The pop returns the older tag and the new one stays.
+  task automatic test_event_pop();
+    logic [31:0] unused;
+    reset_block(tm(TM_EVENT_LEVEL), 0);
+    clear_causes();
+    u_checks.event_settle_guard = 1'b0;
+    for (int offset = -4; offset <= 28; offset++) begin
+      longint unsigned base;
+      mark();
+      step(20);
+      check(tm(TM_EVENT_LEVEL), 1, 32'hF);
+      base = u_checks.edge_count + 8;
+      fork
+        begin
+          while (u_checks.edge_count + 1 < base) begin
+            step();
+          end
+          event_in = 1'b1;
+          step();
+          event_in = 1'b0;
+        end
+        begin
+          while (u_checks.edge_count < base + longint'(offset)) begin
+            step();
+          end
+          read(tm(TM_EVENT_LO), unused);
+        end
+      join
+      step(20);
+      check(tm(TM_EVENT_LEVEL), 1, 32'hF);
+      read(tm(TM_EVENT_LO), unused);
+      read(tm(TM_EVENT_HI), unused);
+      read(tm(TM_EVENT_PHASE), unused);
+      check(tm(TM_EVENT_LEVEL), 0, 32'hF);
+    end
+    check(IRQ_STATUS, 32'(1) << IRQ_EVENT, (32'(1) << IRQ_EVENT) | (32'(1) << IRQ_EVENT_OVERFLOW));
+    u_checks.event_settle_guard = 1'b1;
+    $display("%0d pops swept across a tag, %0d tags", 33, u_checks.event_tags);
+  endtask
+
+  // TIME_LO read with its setup cycle on the current edge, then TIME_HI and STATUS
+  task automatic time_at_edge();
+    longint unsigned sample = u_checks.sample_now;
+    int unsigned phase = u_checks.phase_now;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] status;
+    read(APB_ADDR_W'(REG_TIME_LO), low);
+    read(APB_ADDR_W'(REG_TIME_HI), high);
+    read(APB_ADDR_W'(REG_STATUS), status);
+    if ({high, low} !== sample || status[3:0] !== 4'(phase)) begin
+      fail($sformatf("TIME %0d STATUS %0d read in a cycle of sample %0d phase %0d", {high, low},
+                     status[3:0], sample, phase));
+    end
+  endtask
+
+  // Time reads against the tick, at every phase and across the rollover of the low word
+  task automatic time_sweep(input int unsigned samples);
+    for (int round = 0; round < samples; round++) begin
+      for (int unsigned phase = 0; phase < 3; phase++) begin
+        wait_phase(phase);
+        time_at_edge();
+      end
+    end
+  endtask
+
+  task automatic test_time_read();
+    localparam longint unsigned ROLLOVERS[2] = '{64'h0000_0001_0000_0000, 64'h0000_0002_0000_0000};
+    reset_block(APB_ADDR_W'(REG_TIME_LO), 0);
+    time_sweep(4);
+
+    // Phases 3 to 15 and saturated, in a long gap between ticks
+    for (int unsigned phase = 0; phase <= 20; phase++) begin
+      longint unsigned sample = u_checks.sample_now + 3;
+      spacing_after[sample] = 22;
+      wait_sample(sample);
+      while (u_checks.edge_count - u_checks.last_tick != phase) begin
+        step();
+      end
+      time_at_edge();
+    end
+
+    // A TIME_LO setup on the tick of the first sample of a new low word and
+    // on the samples around it, at every phase
+    for (int unsigned phase = 0; phase < 3; phase++) begin
+      foreach (ROLLOVERS[index]) begin
+        reset_block(APB_ADDR_W'(REG_TIME_LO), 0, ROLLOVERS[index] - 16);
+        for (longint offset = -3; offset <= 3; offset += 3) begin
+          wait_sample(ROLLOVERS[index] + offset);
+          step(phase);
+          time_at_edge();
+        end
+      end
+    end
+    time_sweep(4);
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -850,6 +1263,10 @@ module tb_time;
       "epochs": test_epochs();
       "pps_tick": test_pps_tick();
       "epochs_tick": test_epochs_tick();
+      "irq_clear": test_irq_clear();
+      "event_pop": test_event_pop();
+      "time_read": test_time_read();
+      "pps_overlap": test_pps_overlap();
       default: $fatal(1, "unknown test %s", name);
     endcase
     step(20);

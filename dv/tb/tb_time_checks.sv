@@ -136,6 +136,7 @@ module tb_time_checks
   longint unsigned pps_rise_edge = 0;
   int unsigned pps_edges = 0;
   int unsigned pps_late_count = 0;
+  int unsigned pps_extensions = 0;
   longint pps_last_margin = 0;
 
   // Event tagger
@@ -147,6 +148,9 @@ module tb_time_checks
   longint unsigned event_last_edge = 0;
   int unsigned event_tags = 0;
   int unsigned event_drops = 0;
+
+  // Cleared by a bench that pops on purpose while a tag is in flight
+  bit event_settle_guard = 1'b1;
 
   // Interrupt line and forwarded accesses
   logic [31:0] irq_enable = '0;
@@ -264,7 +268,14 @@ module tb_time_checks
 
   function automatic void on_tick(longint unsigned sample);
     // PPS
-    if (pps_armed && sample == pps_sample) begin
+    if (pps_armed && sample == pps_sample && expect_pps) begin
+      // A new sample while the output is high only moves the fall
+      pps_armed = 1'b0;
+      pps_fall_pending = 1'b1;
+      pps_fall_set = 1'b0;
+      pps_fall_sample = sample + pps_armed_width;
+      pps_extensions++;
+    end else if (pps_armed && sample == pps_sample) begin
       logic [33:0] triple = 34'(pps_armed_frac) * 34'd3;
       int unsigned whole = int'(triple[33:32]) + (triple[31:0] != 0);
       pps_armed = 1'b0;
@@ -508,7 +519,7 @@ module tb_time_checks
         end
       end
       TM_EVENT_LO: begin
-        if (edge_count < event_last_edge + EVENT_SETTLE) begin
+        if (event_settle_guard && edge_count < event_last_edge + EVENT_SETTLE) begin
           fail("bench: EVENT_LO popped while a tag may be in flight");
         end
         if (event_queue.size() == 0) begin
