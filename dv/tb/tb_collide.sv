@@ -815,8 +815,11 @@ module tb_collide;
     for (int index = 8; index <= 10; index += 2) begin
       wait_edge(tick_edge(boundaries[index]) - 3000);
       write(LOCK_LOSS_0, 1);
-      first_set(LOCK_LOSS_0, boundaries[index], index == 8 ? 0 : 1, 1_200,
-                index == 8 ? even_first : odd_first);
+      if (index == 8) begin
+        first_set(LOCK_LOSS_0, boundaries[index], 0, 1_200, even_first);
+      end else begin
+        first_set(LOCK_LOSS_0, boundaries[index], 1, 1_200, odd_first);
+      end
     end
     loss_first = even_first < odd_first ? even_first : odd_first;
     if (even_first > loss_first + 1 || odd_first > loss_first + 1) begin
@@ -827,6 +830,294 @@ module tb_collide;
       longint unsigned boundary = boundaries[16+2*offset];
       wait_edge(tick_edge(boundary) - 3000);
       clear_point(LOCK_LOSS_0, 1, boundary, loss_first, offset);
+    end
+  endtask
+
+
+  // ===========================================================================
+  // Software slew against a bump-jump
+  // ===========================================================================
+
+  localparam logic [31:0] JUMP_SLEW = 32'd64;
+  localparam int unsigned JUMP_SEARCH = 8;
+
+  // Starts channel 0 with the jump count at one, the same way after every reset
+  task automatic start_jumping(output longint unsigned boundaries[JUMP_SEARCH+1],
+                               output int unsigned latency);
+    config_t setting = default_config();
+    longint unsigned fraction = 0;
+    setting.jump_count = 1;
+    reset_block();
+    noise_on = 1'b1;
+    write(window(0, OVR_CARRIER), INIT_WORD);
+    start_channel(0, setting, boundaries[0]);
+    measure_latency(window(0, OVR_CODE), 0, latency);
+    for (int index = 1; index <= JUMP_SEARCH; index++) begin
+      boundaries[index] = advance(boundaries[index-1], LENGTH, code_rate(INIT_WORD, 0), 0,
+                                  fraction);
+    end
+  endtask
+
+  // The loops' jump is found from SLEW reads after each boundary, then a
+  // software slew completes offset cycles from the setup of the first read that
+  // shows it pending. From there on the jump was first and the write is
+  // refused. Before the previous read, which showed the slot empty, the write
+  // was first. The jump count after a refused jump is not checked, because the
+  // specification does not say whether a refused jump counts.
+  task automatic test_slew_jump();
+    localparam int OFFSETS[9] = '{-40, -3, -2, -1, 0, 1, 2, 3, 40};
+    longint unsigned boundaries[JUMP_SEARCH+1];
+    int unsigned latency;
+    int found = 0;
+    longint unsigned jump_first = 0;
+    longint unsigned last_clear = 0;
+    logic [31:0] value;
+    logic error;
+    longint unsigned done;
+
+    start_jumping(boundaries, latency);
+    for (int index = 1; index <= JUMP_SEARCH && found == 0; index++) begin
+      wait_edge(tick_edge(boundaries[index]));
+      while (edges < tick_edge(boundaries[index]) + 1_500) begin
+        longint unsigned setup = edges;
+        apb(1'b0, window(0, SLEW), '0, value, error, done);
+        if (value[24]) begin
+          found = index;
+          jump_first = setup - tick_edge(boundaries[index]);
+          break;
+        end
+        last_clear = setup - tick_edge(boundaries[index]);
+      end
+    end
+    if (found == 0) begin
+      fail($sformatf("no jump within %0d boundaries", JUMP_SEARCH));
+      return;
+    end
+    if (value[23:0] != 24'd128 && value[23:0] != 24'hFF_FF80) begin
+      fail($sformatf("jump slew %06x", value[23:0]));
+    end
+    $display("jump after boundary %0d, SLEW reads empty %0d and pending %0d cycles after its tick",
+             found, last_clear, jump_first);
+
+    foreach (OFFSETS[index]) begin
+      longint unsigned target;
+      longint actual;
+      logic [31:0] jumps;
+      bit software_won;
+      string what;
+      start_jumping(boundaries, latency);
+      target = tick_edge(boundaries[found]) + jump_first + longint'(OFFSETS[index]);
+      write_at(window(0, SLEW), JUMP_SLEW, target, latency, error, done);
+      actual = longint'(done) - longint'(tick_edge(boundaries[found]) + jump_first);
+      what = $sformatf("SLEW write completed %0d cycles from the jump", actual);
+      read(window(0, SLEW), value);
+      wait_edge(tick_edge(boundaries[found]) + 1_500);
+      read(window(0, LOOP_STATUS), jumps);
+      software_won = !error;
+      if (software_won ? value[23:0] != JUMP_SLEW[23:0]
+                       : ((value[23:0] != 24'd128 && value[23:0] != 24'hFF_FF80)
+                          || jumps[31:16] != 1)) begin
+        fail($sformatf("%s: PSLVERR %b, pending %06x, jump count %0d", what, error,
+                       value[23:0], jumps[31:16]));
+      end
+      if (!value[24]) begin
+        fail($sformatf("%s: no slew pending", what));
+      end
+      if ((actual < longint'(last_clear) - longint'(jump_first) && !software_won)
+          || (actual >= 0 && software_won)) begin
+        fail($sformatf("%s: the %s won", what, software_won ? "write" : "jump"));
+      end
+      points++;
+      $display("%s: the %s won, pending %06x, jump count %0d", what,
+               software_won ? "write" : "jump", value[23:0], jumps[31:16]);
+    end
+  endtask
+
+  // ===========================================================================
+  // ABORT against the end of the running acquisition job
+  // ===========================================================================
+
+  localparam logic [11:0] ACQ_STATUS     = 12'h000;
+  localparam logic [11:0] ACQ_CMD        = 12'h004;
+  localparam logic [11:0] ACQ_JOB_CODE   = 12'h020;
+  localparam logic [11:0] ACQ_JOB_TAPS   = 12'h024;
+  localparam logic [11:0] ACQ_JOB_INIT   = 12'h028;
+  localparam logic [11:0] ACQ_JOB_MODE   = 12'h030;
+  localparam logic [11:0] ACQ_JOB_BINS   = 12'h03C;
+  localparam logic [11:0] ACQ_JOB_HYP    = 12'h040;
+  localparam logic [11:0] ACQ_JOB_THRESH = 12'h044;
+  localparam logic [11:0] ACQ_JOB_TAG    = 12'h048;
+  localparam logic [11:0] ACQ_RES_STATUS = 12'h060;
+
+  function automatic logic [19:0] acq(logic [11:0] offset);
+    return ACQ_BASE + 20'(offset);
+  endfunction
+
+  // Polls ACQ_STATUS until a result is held, returns the setup cycle of the read
+  task automatic wait_result(output longint unsigned seen);
+    logic [31:0] value;
+    logic error;
+    longint unsigned done;
+    longint unsigned begin_edge = edges;
+    do begin
+      seen = edges;
+      apb(1'b0, acq(ACQ_STATUS), '0, value, error, done);
+      if (edges > begin_edge + 2_000_000) begin
+        fail("acquisition job never ended");
+        return;
+      end
+    end while (value[6:4] == 0);
+  endtask
+
+  task automatic push_job(input logic [15:0] tag, input bit reuse, output longint unsigned done);
+    logic [31:0] unused;
+    logic error;
+    write(acq(ACQ_JOB_MODE), reuse ? 32'h100 : 32'h0);
+    write(acq(ACQ_JOB_TAG), 32'(tag));
+    apb(1'b1, acq(ACQ_CMD), 32'h1, unused, error, done);
+    if (error) begin
+      fail($sformatf("push of job %0d refused", tag));
+    end
+  endtask
+
+  // A job searching the held snapshot, aborted offset cycles from the setup
+  // of the first ACQ_STATUS read that shows its result. Exactly one result.
+  task automatic test_acq_abort();
+    localparam int OFFSETS[11] = '{-400, -6, -5, -4, -3, -2, -1, 0, 1, 2, 40};
+    longint unsigned pushed;
+    longint unsigned seen;
+    longint unsigned span;
+    int unsigned latency;
+    logic [31:0] value;
+    logic error;
+    longint unsigned done;
+
+    reset_block();
+    noise_on = 1'b1;
+    write(acq(ACQ_JOB_CODE), 32'(LENGTH) | (32'd10 << 16));
+    write(acq(ACQ_JOB_TAPS), 32'h03A6_0204);
+    write(acq(ACQ_JOB_INIT), 32'h03FF_03FF);
+    write(acq(ACQ_JOB_BINS), 1);
+    write(acq(ACQ_JOB_HYP), 32'h0008_0000);
+    write(acq(ACQ_JOB_THRESH), 32'h100);
+    push_job(1, 1'b0, pushed);
+    wait_result(seen);
+    write(acq(ACQ_CMD), 32'h4);
+
+    // Length of a job on the held snapshot, from its push
+    push_job(2, 1'b1, pushed);
+    wait_result(seen);
+    span = seen - pushed;
+    write(acq(ACQ_CMD), 32'h4);
+    measure_latency(acq(ACQ_JOB_TAG), 32'd2, latency);
+    $display("a job on the held snapshot shows its result %0d cycles after its push", span);
+
+    foreach (OFFSETS[index]) begin
+      logic [15:0] tag = 16'(16 + index);
+      longint unsigned target;
+      logic [31:0] status;
+      string what = $sformatf("ABORT %0d cycles from the end of job %0d", OFFSETS[index], tag);
+      write(IRQ_STATUS, 32'h1F_FFFC);
+      push_job(tag, 1'b1, pushed);
+      target = pushed + span + longint'(OFFSETS[index]);
+      write_at(acq(ACQ_CMD), 32'h2, target, latency, error, done);
+      if (error) begin
+        fail($sformatf("%s: PSLVERR", what));
+      end
+      step(2_000);
+      read(acq(ACQ_STATUS), value);
+      read(acq(ACQ_RES_STATUS), status);
+      if (value[2:0] != 0 || value[6:4] != 1 || value[8] || !value[9]) begin
+        fail($sformatf("%s: ACQ_STATUS %08x, expected one result, idle, snapshot held", what,
+                       value));
+      end
+      if (!status[0] || status[31:16] != tag) begin
+        fail($sformatf("%s: ACQ_RES_STATUS %08x", what, status));
+      end
+      if ((OFFSETS[index] < -100 && !status[2]) || (OFFSETS[index] > 10 && status[2])) begin
+        fail($sformatf("%s: ABORTED %b", what, status[2]));
+      end
+      check(IRQ_STATUS, 32'h1_0000, 32'h1_0000, what);
+      write(acq(ACQ_CMD), 32'h4);
+      check(acq(ACQ_STATUS), 0, 32'h70, what);
+      points++;
+      $display("%s (completed %0d cycles from it): %s", what,
+               longint'(done) - longint'(pushed + span), status[2] ? "ABORTED" : "own result");
+    end
+  endtask
+
+
+  // ===========================================================================
+  // CODE_CLEAR against an ECC error
+  // ===========================================================================
+
+  localparam logic [7:0] CODE_SCRUB      = 8'h04;
+  localparam logic [7:0] CODE_ECC_SINGLE = 8'h0C;
+  localparam logic [7:0] CODE_CLEAR      = 8'h20;
+  localparam int unsigned SCRUB_INTERVAL = 300;
+
+  // Word 0 with one flipped bit, then the scrubber started. Returns the cycle
+  // in which the CODE_SCRUB write completed.
+  task automatic scrub_error(output longint unsigned started, output int unsigned latency);
+    logic [31:0] unused;
+    logic error;
+    reset_block();
+    wait_ready();
+    measure_latency(CODE_CTRL + 20'(CODE_CLEAR), 32'h0, latency);
+    u_dut.g_band[0].u_band.u_code.u_sram.u_array.g_flops.memory[0] ^= 72'h8;
+    apb(1'b1, CODE_CTRL + 20'(CODE_SCRUB), SCRUB_INTERVAL, unused, error, started);
+  endtask
+
+  // The scrub read of word 0 counts one single-bit error. A clear completed
+  // before the count first reads set meets it or comes before it and leaves a
+  // count of one. One completed after the write latency past that cycle comes
+  // after the error and leaves zero. The specification pins neither the cycle
+  // of the error nor the cycle at which a forwarded write acts, so the cycles
+  // in between may give either.
+  task automatic test_clear_ecc();
+    longint unsigned started;
+    int unsigned latency;
+    longint seen_set = -1;
+    longint seen_clear = -1;
+    logic [31:0] value;
+    logic error;
+    longint unsigned done;
+
+    scrub_error(started, latency);
+    while (edges < started + 2 * SCRUB_INTERVAL) begin
+      longint unsigned setup = edges;
+      apb(1'b0, CODE_CTRL + 20'(CODE_ECC_SINGLE), '0, value, error, done);
+      if (value[15:0] != 0) begin
+        seen_set = longint'(setup - started);
+        break;
+      end
+      seen_clear = longint'(setup - started);
+    end
+    if (seen_set < 0 || seen_clear < 0) begin
+      fail($sformatf("single-bit error count never rose, or rose at once (%0d)", seen_set));
+      return;
+    end
+    $display("CODE_ECC_SINGLE reads zero %0d and one %0d cycles after the CODE_SCRUB write",
+             seen_clear, seen_set);
+
+    for (longint offset = seen_clear - 3; offset <= seen_set + latency + 2; offset++) begin
+      longint actual;
+      string what;
+      scrub_error(started, latency);
+      write_at(CODE_CTRL + 20'(CODE_CLEAR), 32'h1, started + offset, latency, error, done);
+      actual = longint'(done) - longint'(started);
+      what = $sformatf("CODE_CLEAR completed %0d cycles after the CODE_SCRUB write", actual);
+      if (error) begin
+        fail($sformatf("%s: PSLVERR", what));
+      end
+      wait_edge(started + 2 * SCRUB_INTERVAL - 20);
+      read(CODE_CTRL + 20'(CODE_ECC_SINGLE), value);
+      if (value[15:0] > 1 || (actual <= seen_clear && value[15:0] != 1)
+          || (actual >= seen_set + latency && value[15:0] != 0)) begin
+        fail($sformatf("%s: count %0d", what, value[15:0]));
+      end
+      points++;
+      $display("%s: count %0d", what, value[15:0]);
     end
   endtask
 
@@ -847,6 +1138,9 @@ module tb_collide;
       "slew_window": test_override_window(SLEW);
       "ready_start": test_ready_start();
       "dump_clear": test_dump_clear();
+      "slew_jump": test_slew_jump();
+      "acq_abort": test_acq_abort();
+      "clear_ecc": test_clear_ecc();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("%0d collision points, %0d cycles", points, edges);
