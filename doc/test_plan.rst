@@ -216,6 +216,53 @@ The outcome checked in every case is the one the specification states.
        that ticks while ``pps_out`` is high, with a later end, extends the
        pulse. With the ARM completed one cycle after the tick the first edge
        is missing
+   * - COMMIT against a boundary of a running channel
+     - ``top_commit_window``. A stop and an update (K from 1 to 2) complete
+       8, 7 and 0 cycles before and 1 cycle after the tick of the first
+       boundary, which the testbench computes from the start sample and the
+       code rate. At 8 before the commit is applied there, with LAST or the
+       new K in the dumps, and at 1 after it is applied at the next boundary
+   * - Override write against a boundary
+     - ``top_override_window`` (OVR_CARRIER, aiding on) and
+       ``top_code_window`` (OVR_CODE), both loops open. Writes complete 32
+       and 31 cycles before and 0 and 1 cycle after the tick. DUMP_CARRIER or
+       DUMP_CODE show the boundary that took the word, and CARRIER and
+       CODE_RATE read after it match the set (Section 3.4 of the datapath
+       specification)
+   * - Slew write against a boundary
+     - ``top_slew_window`` (known issue). A 20-chip slew completes at the same
+       four cycles. The SLEW register and the sample of the next boundary show
+       where it was moved. A slew completed 1 cycle after the tick is moved at
+       that boundary, not the next
+   * - Memory-code start against the rise of READY
+     - ``top_ready_start`` (known issue). The rise is measured from
+       CODE_STATUS reads set up on every cycle around it, one reset each, and
+       starts complete 3 cycles before to 1 cycle after it. A start completed
+       in the cycle before the rise ends with NOT_READY
+   * - DUMP_READY and LOCK_LOSS cleared against their event
+     - ``top_dump_clear``. The setting cycle is measured from reads set up on
+       even and on odd cycles after the tick, and W1C writes complete 2 cycles
+       before to 1 cycle after it. A clear in the cycle before or earlier
+       leaves the bit and its summary in IRQ_STATUS set
+   * - Software slew against a bump-jump
+     - ``top_slew_jump`` (known issue). Jump count 1 on a noise input. The
+       cycle in which SLEW first reads the jump pending is measured, and
+       after a reset each the same run gets a software slew completed 40 and
+       3 to 0 cycles before and 1 to 3 and 40 cycles after it. Exactly one
+       command stays pending and the write gets PSLVERR when the jump won. A
+       write completed in the cycle in which the jump already reads pending is
+       accepted and replaces it
+   * - ABORT against the end of the running acquisition job
+     - ``top_acq_abort_end``. Jobs on the held snapshot, aborted 400 and 6 to
+       0 cycles before and 1, 2 and 40 cycles after the first ACQ_STATUS read
+       that shows the result of an unaborted run. Every job leaves exactly one
+       result with its tag, ABORTED or its own, ACQ_DONE and the snapshot
+   * - CODE_CLEAR against an ECC error
+     - ``top_clear_ecc``. The scrub read of a word with one flipped bit is
+       met by a clear completing on every cycle from 3 before the last read
+       of a zero count to 2 after the first read of one plus the write
+       latency. The count is one up to the zero read and zero after the write
+       latency, and never above one
 
 3. Coverage
 ===========
