@@ -1,0 +1,591 @@
+// =============================================================================
+// tb_acq_top.sv : acquisition command scripts through APB at the top level
+// =============================================================================
+
+module tb_acq_top;
+
+  parameter int NUM_BANDS = 1;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned ADDR_W = 20;
+  localparam int unsigned TRANSFER_LIMIT = 64;
+  localparam int SEGMENT_MAX = 1 << 18;
+  localparam int CANDIDATES_MAX = 64;
+  localparam int PAIR_SAMPLES = 15;
+  localparam longint SEEN_T0 = -1;
+  localparam longint ZERO_T0 = -2;
+  localparam int POLL_CYCLES = 16;
+  localparam int SETTLE_CYCLES = 300;
+
+  localparam logic [ADDR_W-1:0] IRQ_STATUS = 20'h0_0020;
+  localparam logic [ADDR_W-1:0] IRQ_ENABLE = 20'h0_0024;
+  localparam logic [ADDR_W-1:0] ACQ_BASE = 20'h0_2000;
+  localparam logic [11:0] STATUS = 12'h000;
+  localparam logic [11:0] CMD = 12'h004;
+  localparam logic [11:0] SNAP_T0_LO = 12'h008;
+  localparam logic [11:0] SNAP_T0_HI = 12'h00C;
+  localparam logic [11:0] JOB_TAG = 12'h048;
+  localparam logic [11:0] RES_STATUS = 12'h060;
+  localparam logic [11:0] RES_MAIN = 12'h064;
+  localparam logic [11:0] RES_SECOND = 12'h068;
+  localparam logic [11:0] RES_HYP = 12'h06C;
+  localparam logic [11:0] RES_SECOND_HYP = 12'h070;
+  localparam logic [11:0] RES_T0_LO = 12'h074;
+  localparam logic [11:0] RES_T0_HI = 12'h078;
+
+  localparam logic [31:0] CMD_PUSH = 32'h1;
+  localparam logic [31:0] CMD_ABORT = 32'h2;
+  localparam logic [31:0] CMD_POP = 32'h4;
+  localparam int IRQ_ACQ_DONE = 16;
+
+  // ===========================================================================
+  // Design
+  // ===========================================================================
+
+  `include "tb_dut.svh"
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  longint unsigned cycle = 0;
+  longint unsigned cycle_limit = 10_000_000;
+  int unsigned errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= cycle_limit) begin
+      $fatal(1, "watchdog expired after %0d cycles", cycle);
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= 30) begin
+      $fatal(1, "stopped after %0d errors", errors);
+    end
+  endfunction
+
+  logic seen_ready;
+  logic seen_error;
+  logic [31:0] seen_data;
+
+  task automatic step(longint cycles = 1);
+    repeat (cycles) begin
+      @(posedge clk);
+      seen_ready = pready;
+      seen_error = pslverr;
+      seen_data  = prdata;
+      #1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Sample source
+  // ===========================================================================
+  // A tick every third cycle. A loaded segment starts at a tick whose sample
+  // count is a multiple of 15, a decimator pair boundary, and the codes are
+  // zero outside it.
+
+  logic [7:0] segment[NUM_BANDS][SEGMENT_MAX];
+  logic [7:0] segment_load[SEGMENT_MAX];
+  int unsigned segment_length[NUM_BANDS];
+  logic segment_pending[NUM_BANDS];
+  logic segment_active[NUM_BANDS];
+  longint unsigned segment_base[NUM_BANDS];
+  longint unsigned next_t = 0;
+  int unsigned until_strobe = 3;
+
+  initial begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      segment_length[band]  = 0;
+      segment_pending[band] = 1'b0;
+      segment_active[band]  = 1'b0;
+      segment_base[band]    = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_t <= 0;
+    end else if (fe_strobe[0]) begin
+      next_t <= next_t + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    until_strobe--;
+    if (until_strobe == 0) begin
+      until_strobe = 3;
+      fe_strobe = '1;
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (segment_pending[band] && rst_n && next_t % PAIR_SAMPLES == 0) begin
+          segment_pending[band] = 1'b0;
+          segment_active[band]  = 1'b1;
+          segment_base[band]    = next_t;
+        end
+        if (segment_active[band] && rst_n && next_t >= segment_base[band] &&
+            next_t - segment_base[band] < segment_length[band]) begin
+          {fe_i[band], fe_q[band]} = segment[band][next_t-segment_base[band]];
+        end else begin
+          fe_i[band] = '0;
+          fe_q[band] = '0;
+        end
+      end
+    end else begin
+      fe_strobe = '0;
+    end
+  end
+
+  // ===========================================================================
+  // APB
+  // ===========================================================================
+
+  task automatic apb(input bit write, input logic [ADDR_W-1:0] address, input logic [31:0] data,
+                     input logic [3:0] strobes, output logic [31:0] value, output logic error);
+    int unsigned waits = 0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = write ? data : '0;
+    pstrb = write ? strobes : 4'h0;
+    pprot = '0;
+    step();
+    penable = 1'b1;
+    forever begin
+      step();
+      if (seen_ready) begin
+        break;
+      end
+      waits++;
+      if (waits > TRANSFER_LIMIT) begin
+        $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
+      end
+    end
+    value = seen_data;
+    error = seen_error;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic acq_write(input logic [11:0] offset, input logic [31:0] data,
+                           input logic expect_error = 1'b0);
+    logic [31:0] unused;
+    logic error;
+    apb(1'b1, ACQ_BASE | ADDR_W'(offset), data, 4'hF, unused, error);
+    if (error !== expect_error) begin
+      fail($sformatf("write of %08h to %03h: error %0b, expected %0b", data, offset, error,
+                     expect_error));
+    end
+  endtask
+
+  task automatic acq_read(input logic [11:0] offset, output logic [31:0] value);
+    logic error;
+    apb(1'b0, ACQ_BASE | ADDR_W'(offset), '0, 4'h0, value, error);
+    if (error) begin
+      fail($sformatf("read of %03h got PSLVERR", offset));
+    end
+  endtask
+
+  task automatic global_write(input logic [ADDR_W-1:0] address, input logic [31:0] data);
+    logic [31:0] unused;
+    logic error;
+    apb(1'b1, address, data, 4'hF, unused, error);
+    if (error) begin
+      fail($sformatf("write of %08h to %05h got PSLVERR", data, address));
+    end
+  endtask
+
+  // ACQ_DONE reaches the irq pin, the only enabled cause
+  task automatic enable_done();
+    global_write(IRQ_STATUS, '1);
+    global_write(IRQ_ENABLE, 32'(1) << IRQ_ACQ_DONE);
+  endtask
+
+  task automatic clear_done();
+    global_write(IRQ_STATUS, 32'(1) << IRQ_ACQ_DONE);
+  endtask
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  typedef struct {
+    int          band;
+    longint      t0_offset;
+    logic [31:0] status;
+    logic [31:0] status_mask;
+    logic [31:0] main_power;
+    logic [31:0] second_power;
+    logic [31:0] hyp;
+    logic [31:0] second_hyp;
+    int          exact;
+  } candidate_t;
+
+  candidate_t candidates[CANDIDATES_MAX];
+  longint unsigned t0_seen = 0;
+  longint unsigned done_cycle = 0;
+  longint laps[string];
+  longint marks[string];
+
+  function automatic longint unsigned expected_t0(int band, longint offset);
+    if (offset == ZERO_T0) begin
+      return 0;
+    end
+    if (offset == SEEN_T0) begin
+      return t0_seen;
+    end
+    return segment_base[band] + longint'(offset);
+  endfunction
+
+  // Reads the oldest result and matches it to the candidate of its T0.
+  // Returns the index of that candidate, or -1.
+  task automatic check_result(input string label, input int count, output int chosen);
+    logic [31:0] status, main_power, second_power, hyp, second_hyp, t0_low, t0_high;
+    longint unsigned t0;
+    chosen = -1;
+
+    acq_read(RES_STATUS, status);
+    acq_read(RES_MAIN, main_power);
+    acq_read(RES_SECOND, second_power);
+    acq_read(RES_HYP, hyp);
+    acq_read(RES_SECOND_HYP, second_hyp);
+    acq_read(RES_T0_LO, t0_low);
+    acq_read(RES_T0_HI, t0_high);
+    t0 = {t0_high, t0_low};
+    t0_seen = t0;
+    $display("result %s: status %08h main %0d second %0d hyp %0d quarter %0b bin %0d second hyp %0d T0 %0d",
+             label, status, main_power, second_power, hyp[14:0], hyp[15], hyp[23:16],
+             second_hyp[14:0], t0);
+
+    for (int index = 0; index < count; index++) begin
+      if (t0 == expected_t0(candidates[index].band, candidates[index].t0_offset)) begin
+        chosen = index;
+        break;
+      end
+    end
+    if (chosen < 0) begin
+      fail($sformatf("%s: T0 %0d is none of the expected starts", label, t0));
+      return;
+    end
+
+    if ((status & candidates[chosen].status_mask) !==
+        (candidates[chosen].status & candidates[chosen].status_mask)) begin
+      fail($sformatf("%s: status %08h, expected %08h under mask %08h", label, status,
+                     candidates[chosen].status, candidates[chosen].status_mask));
+    end
+    if (candidates[chosen].exact != 0) begin
+      if (main_power !== candidates[chosen].main_power) begin
+        fail($sformatf("%s: main power %0d, expected %0d", label, main_power,
+                       candidates[chosen].main_power));
+      end
+      if (second_power !== candidates[chosen].second_power) begin
+        fail($sformatf("%s: second power %0d, expected %0d", label, second_power,
+                       candidates[chosen].second_power));
+      end
+      if (hyp !== candidates[chosen].hyp) begin
+        fail($sformatf("%s: hypothesis word %08h, expected %08h", label, hyp,
+                       candidates[chosen].hyp));
+      end
+      if (second_hyp !== candidates[chosen].second_hyp) begin
+        fail($sformatf("%s: second hypothesis %0d, expected %0d", label, second_hyp,
+                       candidates[chosen].second_hyp));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // ABORT sweep
+  // ===========================================================================
+  // The job in the job registers is pushed, optionally followed by a copy
+  // with another tag that waits in the queue, and ABORT is written from lap +
+  // first to lap + last cycles after the first push, stride cycles apart.
+  // Candidate 0 is the job's own result and candidate 1 its ABORTED result.
+  // Every run must end with both queues settled to one of these outcomes:
+  // the ABORTED result alone, the own result alone, or the own result
+  // followed by the ABORTED result of the queued copy. Once a run gives the
+  // own result, no later ABORT may give the ABORTED one.
+
+  task automatic race(string name, longint first, longint last, longint stride, int queued_tag,
+                      int count);
+    logic [31:0] value;
+    logic [31:0] status;
+    logic [31:0] fields[7];
+    logic [31:0] own_tag = {16'h0, candidates[0].status[31:16]};
+    longint unsigned pushed;
+    longint unsigned target;
+    int chosen;
+    int own = 0;
+    int ended = 0;
+    int both = 0;
+    bit own_seen = 1'b0;
+
+    for (longint offset = first; offset <= last; offset += stride) begin
+      string label = $sformatf("%s_%0d", name, offset);
+      pushed = cycle;
+      acq_write(CMD, CMD_PUSH);
+      if (queued_tag >= 0) begin
+        acq_write(JOB_TAG, 32'(queued_tag));
+        acq_write(CMD, CMD_PUSH);
+        acq_write(JOB_TAG, own_tag);
+      end
+      target = longint'(pushed) + laps[name] + offset;
+      if (cycle > target) begin
+        $fatal(1, "%s: ABORT wanted at cycle %0d, already at %0d", label, target, cycle);
+      end
+      while (cycle < target) begin
+        step();
+      end
+      acq_write(CMD, CMD_ABORT);
+      step(SETTLE_CYCLES);
+
+      acq_read(STATUS, status);
+      if (status[2:0] != 0 || status[8] !== 1'b0 || status[6:4] == 0 ||
+          status[6:4] > (queued_tag >= 0 ? 2 : 1)) begin
+        fail($sformatf("%s: ACQ_STATUS %08h after ABORT", label, status));
+      end
+      check_result(label, count, chosen);
+      acq_write(CMD, CMD_POP);
+      if (chosen == 1) begin
+        ended++;
+        if (own_seen) begin
+          fail($sformatf("%s: ABORTED result after an own result at an earlier ABORT", label));
+        end
+        if (status[6:4] != 1) begin
+          fail($sformatf("%s: a second result after the ABORTED one", label));
+        end
+      end else if (chosen == 0) begin
+        own_seen = 1'b1;
+        if (status[6:4] == 2) begin
+          both++;
+          acq_read(RES_STATUS, fields[0]);
+          acq_read(RES_MAIN, fields[1]);
+          acq_read(RES_SECOND, fields[2]);
+          acq_read(RES_HYP, fields[3]);
+          acq_read(RES_SECOND_HYP, fields[4]);
+          acq_read(RES_T0_LO, fields[5]);
+          acq_read(RES_T0_HI, fields[6]);
+          value = {16'(queued_tag), candidates[1].status[15:0]};
+          if (fields[0] !== value || {fields[1], fields[2], fields[3], fields[4], fields[5],
+                                      fields[6]} !== '0) begin
+            fail($sformatf("%s: second result %08h %0d %0d %08h %08h %08h%08h, expected %08h and zeros",
+                           label, fields[0], fields[1], fields[2], fields[3], fields[4],
+                           fields[6], fields[5], value));
+          end
+          acq_write(CMD, CMD_POP);
+        end else begin
+          own++;
+        end
+      end
+      acq_read(STATUS, status);
+      if (status[8:0] != 0) begin
+        fail($sformatf("%s: ACQ_STATUS %08h after the pops", label, status));
+      end
+      clear_done();
+    end
+    $display("ABORT sweep %s: %0d ABORTED, %0d own, %0d own with the queued copy ABORTED", name,
+             ended, own, both);
+  endtask
+
+  // ===========================================================================
+  // Command script
+  // ===========================================================================
+
+  string test_dir = ".";
+
+  task automatic run_script(string path);
+    int handle;
+    string line;
+    string command;
+    string name;
+    string file;
+    int number = 0;
+    logic [31:0] value, mask, rdata, data;
+    logic [3:0] strobes;
+    logic error, expect_error;
+    longint count, limit, band, length, start, stride;
+    int candidate_count;
+    int queued_tag;
+    int chosen;
+
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $fatal(1, "cannot open %s", path);
+    end
+
+    while ($fgets(
+        line, handle
+    )) begin
+      number++;
+      if (line.len() < 2 || line[0] == "#") begin
+        continue;
+      end
+      void'($sscanf(line, "%s", command));
+
+      case (command)
+        "limit": begin
+          void'($sscanf(line, "%s %d", command, cycle_limit));
+        end
+
+        "reset": begin
+          void'($sscanf(line, "%s %d", command, count));
+          rst_n = 1'b0;
+          step(count);
+          for (int index = 0; index < NUM_BANDS; index++) begin
+            segment_active[index] = 1'b0;
+          end
+          rst_n = 1'b1;
+          enable_done();
+        end
+
+        "idle": begin
+          void'($sscanf(line, "%s %d", command, count));
+          step(count);
+        end
+
+        "load": begin
+          void'($sscanf(line, "%s %d %d %s", command, band, length, file));
+          if (length > SEGMENT_MAX) begin
+            $fatal(1, "segment of %0d samples is longer than %0d", length, SEGMENT_MAX);
+          end
+          segment_active[band] = 1'b0;
+          segment_pending[band] = 1'b0;
+          segment_load = segment[band];
+          $readmemh({test_dir, "/", file}, segment_load, 0, int'(length) - 1);
+          segment[band] = segment_load;
+          segment_length[band] = int'(length);
+          segment_pending[band] = 1'b1;
+          while (segment_pending[band]) begin
+            step();
+          end
+        end
+
+        "write": begin
+          void'($sscanf(line, "%s %h %h %h %d", command, start, data, strobes, expect_error));
+          apb(1'b1, ACQ_BASE | ADDR_W'(start), data, strobes, rdata, error);
+          if (error !== expect_error) begin
+            fail($sformatf("line %0d: write of %08h to %03h, error %0b, expected %0b", number,
+                           data, start, error, expect_error));
+          end
+        end
+
+        "read": begin
+          void'($sscanf(line, "%s %h %h %h %d", command, start, value, mask, expect_error));
+          apb(1'b0, ACQ_BASE | ADDR_W'(start), '0, 4'h0, rdata, error);
+          if (error !== expect_error) begin
+            fail($sformatf("line %0d: read of %03h, error %0b, expected %0b", number, start, error,
+                           expect_error));
+          end else if ((rdata & mask) !== (value & mask)) begin
+            fail($sformatf("line %0d: read of %03h gave %08h, expected %08h under mask %08h",
+                           number, start, rdata, value, mask));
+          end
+        end
+
+        "poll": begin
+          void'($sscanf(line, "%s %h %h %h %d", command, start, value, mask, limit));
+          count = 0;
+          forever begin
+            acq_read(12'(start), rdata);
+            if ((rdata & mask) == (value & mask)) begin
+              break;
+            end
+            if (count > limit) begin
+              fail($sformatf("line %0d: %03h reads %08h, still not %08h under %08h", number,
+                             start, rdata, value, mask));
+              break;
+            end
+            step(POLL_CYCLES);
+            count += POLL_CYCLES;
+          end
+        end
+
+        // Waits for ACQ_DONE on the irq pin and clears it
+        "wait_done": begin
+          void'($sscanf(line, "%s %d", command, limit));
+          count = 0;
+          while (irq !== 1'b1 && count <= limit) begin
+            step();
+            count++;
+          end
+          if (irq !== 1'b1) begin
+            fail($sformatf("line %0d: no ACQ_DONE within %0d cycles", number, limit));
+          end else begin
+            done_cycle = cycle;
+            clear_done();
+          end
+        end
+
+        "snap_t0": begin
+          void'($sscanf(line, "%s %d %d", command, band, start));
+          acq_read(SNAP_T0_LO, value);
+          acq_read(SNAP_T0_HI, data);
+          if ({data, value} !== expected_t0(int'(band), start)) begin
+            fail($sformatf("line %0d: snapshot T0 %0d, expected %0d", number, {data, value},
+                           expected_t0(int'(band), start)));
+          end
+        end
+
+        "mark": begin
+          void'($sscanf(line, "%s %s", command, name));
+          marks[name] = longint'(cycle);
+        end
+
+        "lap": begin
+          void'($sscanf(line, "%s %s", command, name));
+          laps[name] = longint'(done_cycle) - marks[name];
+          $display("%s: %0d cycles from the push to ACQ_DONE", name, laps[name]);
+        end
+
+        "race": begin
+          void'($sscanf(line, "%s %s %d %d %d %d %d", command, name, start, limit, stride,
+                        queued_tag, candidate_count));
+          race(name, start, limit, stride, queued_tag, candidate_count);
+        end
+
+        "cand": begin
+          candidate_t entry;
+          void'($sscanf(line, "%s %d %d %d %h %h %d %d %h %h %d", command, candidate_count,
+                        entry.band, entry.t0_offset, entry.status, entry.status_mask,
+                        entry.main_power, entry.second_power, entry.hyp, entry.second_hyp,
+                        entry.exact));
+          if (candidate_count >= CANDIDATES_MAX) begin
+            $fatal(1, "line %0d: more than %0d candidates", number, CANDIDATES_MAX);
+          end
+          candidates[candidate_count] = entry;
+        end
+
+        "result": begin
+          void'($sscanf(line, "%s %s %d", command, name, candidate_count));
+          check_result(name, candidate_count, chosen);
+        end
+
+        default: begin
+          $fatal(1, "%s line %0d: unknown command %s", path, number, command);
+        end
+      endcase
+    end
+    $fclose(handle);
+  endtask
+
+  initial begin
+    void'($value$plusargs("test_dir=%s", test_dir));
+    step(6);
+    rst_n = 1'b1;
+    enable_done();
+    run_script({test_dir, "/commands.txt"});
+    step(10);
+    $display("%0d cycles", cycle);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("test failed with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
