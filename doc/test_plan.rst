@@ -87,6 +87,9 @@ The features and the tests that cover them are listed below.
      - ``top_acq_handover_s``, ``top_acq_boc_s``, ``top_handover_s``,
        ``top_acq_t0_sweep_s``, ``top_acq_t0_race_s``,
        ``top_acq_random_init_s``
+   * - Acquisition corners through APB at the top level (Section 2.2)
+     - ``top_acq_quarter_s``, ``top_acq_constant_s``,
+       ``top_acq_abort_phases_s``, ``top_acq_narrow_s``
    * - NCOs, pending sets, aiding, clamp, one-shot slew
      - ``nco_directed``, ``nco_random``, ``top_override``,
        ``top_override_zero``, ``top_doppler_zero``
@@ -171,6 +174,57 @@ in every cycle of a reset.
        (``top_errors_reset``), CODE_STATUS (``top_code_clear_s``) and
        ACQ_STATUS (``top_reset_acq_s``), each at its reset value
 
+2.2 Acquisition Corners at the Top Level
+----------------------------------------
+
+The rows listed below run command scripts that ``dv/model/acq_model.py``
+writes from a case file in ``dv/tests/cases`` through ``dv/tb/tb_acq_top.sv``,
+which drives ``dwk_top`` of build S through APB and sees each result written
+as ACQ_DONE on ``irq``. Every result register, T0 included, is compared
+exactly with the bit-true model. Each job after the first searches the held
+snapshot, so a row captures only a few times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Row
+     - Cases
+   * - ``top_acq_quarter_s``
+     - A BOC(1,1) signal a quarter chip after hypothesis 7,000, and one after
+       hypothesis 8,183 (the last of the code). Windows with that hypothesis
+       last, last with the window extended by one, first, at index 255 and
+       256 of a window of 300, last of a window of 256 and of 257, and last
+       of a window of the whole code. Where it is last, the result has no
+       quarter cell, and the case file checks that the rule without that
+       exception gives a different result
+   * - ``top_acq_constant_s``
+     - Every input sample the same code (0, -1, 7, -8, and 7 on I with -8 on
+       Q), captured with SHIFT 2, 0, 2, 15 and 0. BOC and BPSK searches of
+       three bins, one and two hypotheses at THRESHOLD 0, and the largest
+       power, from an all-zero Gold code (both INIT words zero) at Doppler
+       zero, at THRESHOLD 256 and 257. The same replica over all 32,766
+       hypotheses of a 16,383-chip code on the full-scale input gives a main
+       peak above 2^30 and a floor above 2^45, detected at 256 and not at 257
+   * - ``top_acq_abort_phases_s``
+     - ABORT with a copy of the job queued behind it, in pass 0, in pass 1
+       while the correlator of index 255 waits for its neighbour, at the
+       load of bin 1 and in bin 1. The result is ABORTED, the queue is empty,
+       the copy gives no result, and the next job, far from the signal,
+       matches the model. ABORT is then swept over the last 330 cycles of a
+       one-pass job (every cycle of the last 40) and over 600 cycles around
+       the end of bin 0 of a two-bin job, each time with a queued copy. Each
+       run must end with the ABORTED result alone, the own result alone, or
+       the own result and the ABORTED copy, and once an own result is seen
+       no later ABORT may give the ABORTED one
+   * - ``top_acq_narrow_s``
+     - One hypothesis on the peak at THRESHOLD 0xFFFF, off the peak at 0 and
+       on the last hypothesis of the code. Two hypotheses on, before and
+       across the code wrap, three and four hypotheses, and the whole of a
+       1,023-chip code at THRESHOLD 0xFFFF and 0. Windows refused with
+       PSLVERR (COUNT 2L + 1, FIRST 2L, COUNT 0x7FFF and FIRST 0x7FFF at
+       L = 16,383, BINS 0) and the widest window of L = 16,383 accepted
+
 3. Coverage
 ===========
 
@@ -211,7 +265,9 @@ exclusion. Note that Verilator never counts the line point of a case item
 that returns from a function (the angle table of ``dwk_trk_cordic``), so
 those points stay uncovered in the figures.
 
-Every top-level testbench has rows in the set. The register map checks of
+Every top-level testbench but ``tb_acq_top`` has rows in the set. The rows of
+``tb_acq_top`` (Section 2.2) were not run with coverage, so the figures below
+do not count them. The register map checks of
 ``dv/tb/tb_regmap.c`` run in a thread of their own and post each transfer,
 wait and message to a mailbox that a process of the testbench serves, because
 Verilator refuses timing controls inside DPI-exported tasks. Transfers and

@@ -179,8 +179,8 @@ module tb_acq_top;
     logic error;
     apb(1'b1, ACQ_BASE | ADDR_W'(offset), data, 4'hF, unused, error);
     if (error !== expect_error) begin
-      fail($sformatf("write of %08h to %03h: error %0b, expected %0b", data, offset, error,
-                     expect_error));
+      fail($sformatf(
+           "write of %08h to %03h: error %0b, expected %0b", data, offset, error, expect_error));
     end
   endtask
 
@@ -259,9 +259,10 @@ module tb_acq_top;
     acq_read(RES_T0_HI, t0_high);
     t0 = {t0_high, t0_low};
     t0_seen = t0;
-    $display("result %s: status %08h main %0d second %0d hyp %0d quarter %0b bin %0d second hyp %0d T0 %0d",
-             label, status, main_power, second_power, hyp[14:0], hyp[15], hyp[23:16],
-             second_hyp[14:0], t0);
+    $display(
+        "result %s: status %08h main %0d second %0d hyp %0d quarter %0b bin %0d second hyp %0d T0 %0d",
+        label, status, main_power, second_power, hyp[14:0], hyp[15], hyp[23:16], second_hyp[14:0],
+        t0);
 
     for (int index = 0; index < count; index++) begin
       if (t0 == expected_t0(candidates[index].band, candidates[index].t0_offset)) begin
@@ -276,25 +277,38 @@ module tb_acq_top;
 
     if ((status & candidates[chosen].status_mask) !==
         (candidates[chosen].status & candidates[chosen].status_mask)) begin
-      fail($sformatf("%s: status %08h, expected %08h under mask %08h", label, status,
-                     candidates[chosen].status, candidates[chosen].status_mask));
+      fail($sformatf(
+           "%s: status %08h, expected %08h under mask %08h",
+           label,
+           status,
+           candidates[chosen].status,
+           candidates[chosen].status_mask
+           ));
     end
     if (candidates[chosen].exact != 0) begin
       if (main_power !== candidates[chosen].main_power) begin
-        fail($sformatf("%s: main power %0d, expected %0d", label, main_power,
-                       candidates[chosen].main_power));
+        fail($sformatf(
+             "%s: main power %0d, expected %0d", label, main_power, candidates[chosen].main_power));
       end
       if (second_power !== candidates[chosen].second_power) begin
-        fail($sformatf("%s: second power %0d, expected %0d", label, second_power,
-                       candidates[chosen].second_power));
+        fail($sformatf(
+             "%s: second power %0d, expected %0d",
+             label,
+             second_power,
+             candidates[chosen].second_power
+             ));
       end
       if (hyp !== candidates[chosen].hyp) begin
-        fail($sformatf("%s: hypothesis word %08h, expected %08h", label, hyp,
-                       candidates[chosen].hyp));
+        fail($sformatf("%s: hypothesis word %08h, expected %08h", label, hyp, candidates[chosen].hyp
+             ));
       end
       if (second_hyp !== candidates[chosen].second_hyp) begin
-        fail($sformatf("%s: second hypothesis %0d, expected %0d", label, second_hyp,
-                       candidates[chosen].second_hyp));
+        fail($sformatf(
+             "%s: second hypothesis %0d, expected %0d",
+             label,
+             second_hyp,
+             candidates[chosen].second_hyp
+             ));
       end
     end
   endtask
@@ -373,9 +387,18 @@ module tb_acq_top;
           value = {16'(queued_tag), candidates[1].status[15:0]};
           if (fields[0] !== value || {fields[1], fields[2], fields[3], fields[4], fields[5],
                                       fields[6]} !== '0) begin
-            fail($sformatf("%s: second result %08h %0d %0d %08h %08h %08h%08h, expected %08h and zeros",
-                           label, fields[0], fields[1], fields[2], fields[3], fields[4],
-                           fields[6], fields[5], value));
+            fail($sformatf(
+                 "%s: second result %08h %0d %0d %08h %08h %08h%08h, expected %08h and zeros",
+                 label,
+                 fields[0],
+                 fields[1],
+                 fields[2],
+                 fields[3],
+                 fields[4],
+                 fields[6],
+                 fields[5],
+                 value
+                 ));
           end
           acq_write(CMD, CMD_POP);
         end else begin
@@ -469,8 +492,14 @@ module tb_acq_top;
           void'($sscanf(line, "%s %h %h %h %d", command, start, data, strobes, expect_error));
           apb(1'b1, ACQ_BASE | ADDR_W'(start), data, strobes, rdata, error);
           if (error !== expect_error) begin
-            fail($sformatf("line %0d: write of %08h to %03h, error %0b, expected %0b", number,
-                           data, start, error, expect_error));
+            fail($sformatf(
+                 "line %0d: write of %08h to %03h, error %0b, expected %0b",
+                 number,
+                 data,
+                 start,
+                 error,
+                 expect_error
+                 ));
           end
         end
 
@@ -478,11 +507,22 @@ module tb_acq_top;
           void'($sscanf(line, "%s %h %h %h %d", command, start, value, mask, expect_error));
           apb(1'b0, ACQ_BASE | ADDR_W'(start), '0, 4'h0, rdata, error);
           if (error !== expect_error) begin
-            fail($sformatf("line %0d: read of %03h, error %0b, expected %0b", number, start, error,
-                           expect_error));
+            fail($sformatf(
+                 "line %0d: read of %03h, error %0b, expected %0b",
+                 number,
+                 start,
+                 error,
+                 expect_error
+                 ));
           end else if ((rdata & mask) !== (value & mask)) begin
-            fail($sformatf("line %0d: read of %03h gave %08h, expected %08h under mask %08h",
-                           number, start, rdata, value, mask));
+            fail($sformatf(
+                 "line %0d: read of %03h gave %08h, expected %08h under mask %08h",
+                 number,
+                 start,
+                 rdata,
+                 value,
+                 mask
+                 ));
           end
         end
 
@@ -495,8 +535,14 @@ module tb_acq_top;
               break;
             end
             if (count > limit) begin
-              fail($sformatf("line %0d: %03h reads %08h, still not %08h under %08h", number,
-                             start, rdata, value, mask));
+              fail($sformatf(
+                   "line %0d: %03h reads %08h, still not %08h under %08h",
+                   number,
+                   start,
+                   rdata,
+                   value,
+                   mask
+                   ));
               break;
             end
             step(POLL_CYCLES);
@@ -525,8 +571,16 @@ module tb_acq_top;
           acq_read(SNAP_T0_LO, value);
           acq_read(SNAP_T0_HI, data);
           if ({data, value} !== expected_t0(int'(band), start)) begin
-            fail($sformatf("line %0d: snapshot T0 %0d, expected %0d", number, {data, value},
-                           expected_t0(int'(band), start)));
+            fail($sformatf(
+                 "line %0d: snapshot T0 %0d, expected %0d",
+                 number,
+                 {
+                   data, value
+                 },
+                 expected_t0(
+                     int'(band), start
+                 )
+                 ));
           end
         end
 
@@ -542,17 +596,37 @@ module tb_acq_top;
         end
 
         "race": begin
-          void'($sscanf(line, "%s %s %d %d %d %d %d", command, name, start, limit, stride,
-                        queued_tag, candidate_count));
+          void'($sscanf(
+              line,
+              "%s %s %d %d %d %d %d",
+              command,
+              name,
+              start,
+              limit,
+              stride,
+              queued_tag,
+              candidate_count
+          ));
           race(name, start, limit, stride, queued_tag, candidate_count);
         end
 
         "cand": begin
           candidate_t entry;
-          void'($sscanf(line, "%s %d %d %d %h %h %d %d %h %h %d", command, candidate_count,
-                        entry.band, entry.t0_offset, entry.status, entry.status_mask,
-                        entry.main_power, entry.second_power, entry.hyp, entry.second_hyp,
-                        entry.exact));
+          void'($sscanf(
+              line,
+              "%s %d %d %d %h %h %d %d %h %h %d",
+              command,
+              candidate_count,
+              entry.band,
+              entry.t0_offset,
+              entry.status,
+              entry.status_mask,
+              entry.main_power,
+              entry.second_power,
+              entry.hyp,
+              entry.second_hyp,
+              entry.exact
+          ));
           if (candidate_count >= CANDIDATES_MAX) begin
             $fatal(1, "line %0d: more than %0d candidates", number, CANDIDATES_MAX);
           end

@@ -18,14 +18,14 @@ def capture(script, label, job, trial, chips):
     script.load(job.band, trial)
     script.push()
     script.wait_done(am.job_cycles(job))
-    expected = am.expect_capture(script, label, job, trial, chips)
+    am.expect_capture(script, label, job, trial, chips)
     script.pop()
     return am.snapshot(trial.i_codes, trial.q_codes, am.CAPTURE_OFFSET, job.shift)
 
 
 def reuse(script, label, job, snap, chips):
-    snap_i, snap_q = snap
-    expected = am.search(job, snap_i, snap_q, chips)
+    own, quarter = am.cell_tables(job, [snap], chips)[0]
+    expected = am.peak_search(job, *am.combine_cells(own, quarter))
     script.comment(label)
     script.job(job)
     script.push()
@@ -35,12 +35,12 @@ def reuse(script, label, job, snap, chips):
     print(f"{label}: first {job.first} count {job.count} hyp {expected.hyp} quarter "
           f"{expected.quarter} bin {expected.bin} main {expected.main} second "
           f"{expected.second} at {expected.second_hyp} detected {int(expected.detected)}")
-    return expected
+    return expected, (own, quarter)
 
 
-def with_last_quarter(job, snap, chips):
+def with_last_quarter(job, cells):
     """The wrong rule that gives the last hypothesis its quarter cell."""
-    own, quarter = am.cell_tables(job, [snap], chips)[0]
+    own, quarter = cells
     table = np.maximum(own, quarter) >> am.POWER_SHIFT
     return am.peak_search(job, table, (quarter > own).astype(np.int64))
 
@@ -72,12 +72,12 @@ def edges(script, code, peak, seed, tag):
          0),
     ]
     for name, item, quarter in cases:
-        expected = reuse(script, f"{name}_{peak}", item, snap, code.chips)
+        expected, cells = reuse(script, f"{name}_{peak}", item, snap, code.chips)
         # Without its quarter cell the peak can fall on the next hypothesis' own cell
         places = (peak,) if quarter else (peak, (peak + 1) % two_length)
         assert expected.hyp in places and expected.quarter == quarter, name
         if (item.first + item.count - 1) % two_length == peak:
-            wrong = with_last_quarter(item, snap, code.chips)
+            wrong = with_last_quarter(item, cells)
             assert (wrong.quarter, wrong.main) != (expected.quarter, expected.main), name
 
 
