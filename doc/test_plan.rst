@@ -205,18 +205,24 @@ snapshot, so a row captures only a few times.
        power, from an all-zero Gold code (both INIT words zero) at Doppler
        zero, at THRESHOLD 256 and 257. The same replica over all 32,766
        hypotheses of a 16,383-chip code on the full-scale input gives a main
-       peak above 2^30 and a floor above 2^45, detected at 256 and not at 257
+       peak above 2^30 and a floor above 2^45. It is detected at THRESHOLD 256
+       and not at 0xFFFF, where the right side of the compare is just below
+       2^62 and would pass the left side if it were cut to 56 bits
    * - ``top_acq_abort_phases_s``
      - ABORT with a copy of the job queued behind it, in pass 0, in pass 1
        while the correlator of index 255 waits for its neighbour, at the
        load of bin 1 and in bin 1. The result is ABORTED, the queue is empty,
        the copy gives no result, and the next job, far from the signal,
-       matches the model. ABORT is then swept over the last 330 cycles of a
-       one-pass job (every cycle of the last 40) and over 600 cycles around
-       the end of bin 0 of a two-bin job, each time with a queued copy. Each
-       run must end with the ABORTED result alone, the own result alone, or
-       the own result and the ABORTED copy, and once an own result is seen
-       no later ABORT may give the ABORTED one
+       matches the model. ABORT is then swept, each time with a queued copy,
+       over the last 330 cycles of a one-pass job (every cycle of the last
+       40), over the last 64 cycles of a job of 257 hypotheses, whose last
+       pass drains one correlator, and over 600 cycles around the end of bin
+       0 of a two-bin job. Each run must end with the ABORTED result alone,
+       the own result alone, or the own result and the ABORTED copy, and once
+       an own result is seen no later ABORT may give the ABORTED one. The
+       interface specification does not say whether an ABORT in the cycle in
+       which the copy would leave the queue drops it or ends it, so both are
+       accepted
    * - ``top_acq_narrow_s``
      - One hypothesis on the peak at THRESHOLD 0xFFFF, off the peak at 0 and
        on the last hypothesis of the code. Two hypotheses on, before and

@@ -131,6 +131,14 @@ def build(script, options):
     bench.sweep("one_pass", one_pass, -39, 4, 1, 0x331)
     bench.run("after_end_sweep", bench.window(code, first=PEAK - 50, count=100, tag=0x332), code)
 
+    # The last pass holds one correlator, and the one before it waits for
+    # that neighbour through the final drain
+    held_end = bench.window(short, first=2000, count=257, tag=0x350)
+    bench.lap("held_end", held_end)
+    bench.sweep("held_end", held_end, -64, 4, 2, 0x351)
+    bench.run("after_drain_sweep", bench.window(code, first=PEAK - 50, count=100, tag=0x352),
+              code)
+
     two_bins = bench.window(short, first=2000, count=256, bins=2, tag=0x340)
     bench.lap("two_bins", two_bins)
     edge = -am.PASS_CYCLES

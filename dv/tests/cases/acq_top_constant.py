@@ -98,6 +98,12 @@ def build(script, options):
     expected = run(script, "largest_floor_256", job, snap, chips, capture=trial)
     assert expected.detected and expected.main >= 1 << 30
     assert expected.floor - expected.main >= 1 << 45
-    job = am.Job(**{**job.__dict__, "reuse": True, "threshold": 257, "tag": 0x141})
-    expected = run(script, "largest_floor_257", job, snap, chips)
+    job = am.Job(**{**job.__dict__, "reuse": True, "threshold": 0xFFFF, "tag": 0x141})
+    expected = run(script, "largest_floor_65535", job, snap, chips)
     assert not expected.detected
+
+    # The right side of the compare is then just below 2^62, and cut to 56
+    # bits or fewer it would fall below the left side
+    right = 0xFFFF * (expected.floor - expected.main)
+    assert 1 << 61 < right < 1 << 63
+    assert right % (1 << 56) < 256 * (job.count - 1) * expected.main
