@@ -367,10 +367,13 @@ findings and their settlement are listed below.
        quarter chip after it is found 4.6 dB weaker.
      - None in the engine, because its neighbour is not drained. The
        specification tells software to extend the window by one.
-     - Not tested
+     - ``top_acq_quarter_s``: the hypothesis last in the window, last with
+       the window extended by one, at a pass edge and last of the code
    * - QR-7
      - low
      - A dead front end gives every power 0, and 0 >= 0 sets DETECTED.
      - DETECTED also needs a main peak above zero.
-     - Model check of an all-zero table (``dv/model/test_acq_model.py``).
-       No directed test with a constant input.
+     - Model check of an all-zero table (``dv/model/test_acq_model.py``),
+       and ``top_acq_constant_s`` with every sample on one code, including
+       zero. A constant input whose main power is 1 can still be detected,
+       because the statistic is a ratio with no floor of its own
