@@ -10,7 +10,7 @@ module dwk_code_sram_prove
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
-    input logic [ GENERATORS-1:0]                  gen_req,
+    input logic [ GENERATORS-1:0]                  gen_req_next,
     input logic [ GENERATORS-1:0][CODE_ADDR_W-1:0] gen_addr,
     input logic                                    host_req,
     input logic                                    host_write,
@@ -22,7 +22,7 @@ module dwk_code_sram_prove
     input logic                                    scrub_restart
 );
 
-  logic [ GENERATORS-1:0] gen_grant;
+  logic [ GENERATORS-1:0] gen_granted;
   logic [ GENERATORS-1:0] gen_valid;
   logic                   host_grant;
   logic                   host_valid;
@@ -40,9 +40,9 @@ module dwk_code_sram_prove
   ) u_sram (
       .clk           (clk),
       .rst_n         (rst_n),
-      .gen_req       (gen_req),
+      .gen_req_next  (gen_req_next),
       .gen_addr      (gen_addr),
-      .gen_grant     (gen_grant),
+      .gen_granted   (gen_granted),
       .gen_valid     (gen_valid),
       .host_req      (host_req),
       .host_write    (host_write),
@@ -79,7 +79,7 @@ module dwk_code_sram_prove
 
   logic unused_outputs;
 
-  assign unused_outputs = ^{gen_valid, host_valid, fill_valid, read_data, error_single,
+  assign unused_outputs = ^{gen_granted, gen_valid, host_valid, fill_valid, read_data, error_single,
                             error_double, error_addr};
 
 endmodule

@@ -29,9 +29,9 @@ module dwk_code
   end
 
   // Generator 2c is the pilot and 2c + 1 the data code of channel c
-  logic [ GENERATORS-1:0]                  gen_req;
+  logic [ GENERATORS-1:0]                  gen_req_next;
   logic [ GENERATORS-1:0][CODE_ADDR_W-1:0] gen_addr;
-  logic [ GENERATORS-1:0]                  gen_grant;
+  logic [ GENERATORS-1:0]                  gen_granted;
   logic [ GENERATORS-1:0]                  gen_valid;
   logic [ GENERATORS-1:0]                  underrun;
   logic [CODE_WORD_W-1:0]                  read_data;
@@ -81,9 +81,9 @@ module dwk_code
         .data_epoch        (chan.data_epoch[channel]),
         .pilot_chip        (chan.pilot_chip[channel]),
         .data_chip         (chan.data_chip[channel]),
-        .fetch_req         (gen_req[2*channel+:2]),
+        .fetch_req_next    (gen_req_next[2*channel+:2]),
         .fetch_addr        (gen_addr[2*channel+:2]),
-        .fetch_grant       (gen_grant[2*channel+:2]),
+        .fetch_grant       (gen_granted[2*channel+:2]),
         .fetch_valid       (gen_valid[2*channel+:2]),
         .fetch_data        (read_data),
         .underrun          (underrun[2*channel+:2])
@@ -112,9 +112,9 @@ module dwk_code
   ) u_sram (
       .clk           (clk),
       .rst_n         (rst_n),
-      .gen_req       (gen_req),
+      .gen_req_next  (gen_req_next),
       .gen_addr      (gen_addr),
-      .gen_grant     (gen_grant),
+      .gen_granted   (gen_granted),
       .gen_valid     (gen_valid),
       .host_req      (host_req),
       .host_write    (host_write),

@@ -16,7 +16,7 @@ module dwk_code_mem
     output logic                   chip,
     output logic                   last,
     output logic                   ready,
-    output logic                   fetch_req,
+    output logic                   fetch_req_next,
     output logic [CODE_ADDR_W-1:0] fetch_addr,
     input  logic                   fetch_grant,
     input  logic                   fetch_valid,
@@ -47,11 +47,13 @@ module dwk_code_mem
 
   // One fetch at a time, so the request fields also describe the fetch in
   // flight until the next request is raised
+  logic                    fetch_req;
   logic                    raise;
   logic                    request_first;
   logic [WORD_INDEX_W-1:0] request_word;
   logic                    in_flight;
   logic                    flight_stale;
+  logic                    load_previous;
   logic                    response_first;
   logic                    response_next;
   logic                    arriving;
@@ -69,20 +71,21 @@ module dwk_code_mem
 
   // Fetch needs
   // No request is raised in an advance cycle, so the word it names is the
-  // one the generator is in when the request stands. The grant only clears
-  // the request and starts the flight, which keeps it off the wide fields.
+  // one the generator is in when the request stands. The grant comes from a
+  // register, in the cycle after the arbiter took the request, and only
+  // clears the request and starts the flight, which keeps it off the wide
+  // fields. The arbiter registers the next value of the request itself.
   assign need_first = !loaded;
   assign need_next = loaded && !next_valid && word != last_word;
-  assign raise      = !fetch_req && !in_flight && active && !advance && !load
+  assign raise      = !fetch_req && !in_flight && !fetch_grant && active && !advance && !load
                    && (need_first || need_next);
+  assign fetch_req_next = !load && !fetch_grant && active && (fetch_req || raise);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fetch_req <= 1'b0;
-    end else if (load || fetch_grant || !active) begin
-      fetch_req <= 1'b0;
-    end else if (raise) begin
-      fetch_req <= 1'b1;
+    end else begin
+      fetch_req <= fetch_req_next;
     end
   end
 
@@ -98,14 +101,23 @@ module dwk_code_mem
     end
   end
 
-  // A fetch granted before a load, or in its cycle, returns stale data
+  // A fetch granted before a load, or in its cycle, returns stale data. The
+  // grant is seen one cycle late, so a load in the cycle before it counts too.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_previous <= 1'b0;
+    end else begin
+      load_previous <= load;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight    <= 1'b0;
       flight_stale <= 1'b0;
-    end else if (fetch_req && fetch_grant) begin
+    end else if (fetch_grant) begin
       in_flight    <= 1'b1;
-      flight_stale <= load;
+      flight_stale <= load || load_previous;
     end else if (fetch_valid) begin
       in_flight    <= 1'b0;
       flight_stale <= 1'b0;

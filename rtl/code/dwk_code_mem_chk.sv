@@ -26,8 +26,11 @@ module dwk_code_mem_chk
   assert property (@(posedge clk) disable iff (!rst_n) fetch_req |-> !in_flight)
   else $error("memory code fetch asked while one is in flight");
 
+  // The grant arrives one cycle after the arbiter took the request
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_grant |-> fetch_req)
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_grant |-> $past(
+      fetch_req && !fetch_grant
+  ))
   else $error("memory code fetch granted without a request");
 
   // A request left by a stop or by the previous arm is withdrawn before any

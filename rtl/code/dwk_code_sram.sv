@@ -10,9 +10,9 @@ module dwk_code_sram
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    input  logic [ GENERATORS-1:0]                  gen_req,
+    input  logic [ GENERATORS-1:0]                  gen_req_next,
     input  logic [ GENERATORS-1:0][CODE_ADDR_W-1:0] gen_addr,
-    output logic [ GENERATORS-1:0]                  gen_grant,
+    output logic [ GENERATORS-1:0]                  gen_granted,
     output logic [ GENERATORS-1:0]                  gen_valid,
     input  logic                                    host_req,
     input  logic                                    host_write,
@@ -174,6 +174,8 @@ module dwk_code_sram
   // can come between the scrub read and its write-back.
   logic                   scrub_req;
   logic                   scrub_grant;
+  logic [ GENERATORS-1:0] gen_req;
+  logic [ GENERATORS-1:0] gen_grant;
   logic                   locked;
   logic                   writeback;
   logic                   open;
@@ -197,7 +199,7 @@ module dwk_code_sram
   logic [CODE_ADDR_W-1:0] plain_addr;
   logic [CODE_ADDR_W-1:0] other_addr;
   logic [GENERATOR_W-1:0] gen_index;
-  logic [CODE_ADDR_W-1:0] gen_granted_addr;
+  logic [CODE_ADDR_W-1:0] gen_pick_addr;
   logic                   any_grant;
 
   assign locked = access_read && access_source == SOURCE_SCRUB
@@ -242,6 +244,21 @@ module dwk_code_sram
     end
   end
 
+  // Generator requests and grants
+  // Each generator's request is registered here from the value it will hold
+  // in the next cycle, and cleared by its own grant, so the round robin reads
+  // local registers. The generator learns of the grant one cycle later and
+  // drops its request then, which the cleared copy already hides.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_req     <= '0;
+      gen_granted <= '0;
+    end else begin
+      gen_req     <= gen_req_next & ~gen_grant;
+      gen_granted <= gen_grant;
+    end
+  end
+
   // Granted generator
   // Both searches select their address and index on their own, and the mask
   // picks between them last, to keep the grant off the long path to the
@@ -259,8 +276,8 @@ module dwk_code_sram
     end
   end
 
-  assign gen_index        = use_masked ? masked_index : plain_index;
-  assign gen_granted_addr = use_masked ? masked_addr : plain_addr;
+  assign gen_index     = use_masked ? masked_index : plain_index;
+  assign gen_pick_addr = use_masked ? masked_addr : plain_addr;
 
   // ===========================================================================
   // Access
@@ -293,7 +310,7 @@ module dwk_code_sram
       access_we        <= clearing || writeback || host_grant && host_write;
       access_read      <= any_grant && !(host_grant && host_write);
       access_generator <= gen_index;
-      access_addr      <= (gen_pick_any && !clearing && !writeback) ? gen_granted_addr : other_addr;
+      access_addr      <= (gen_pick_any && !clearing && !writeback) ? gen_pick_addr : other_addr;
       if (clearing) begin
         access_wdata <= '0;
       end else if (writeback) begin

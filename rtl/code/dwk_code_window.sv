@@ -29,7 +29,7 @@ module dwk_code_window
     output logic [     WINDOW-1:0] window_valid,
     output logic [     CHIP_W-1:0] prompt_index,
     output logic                   epoch,
-    output logic                   fetch_req,
+    output logic                   fetch_req_next,
     output logic [CODE_ADDR_W-1:0] fetch_addr,
     input  logic                   fetch_grant,
     input  logic                   fetch_valid,
@@ -97,22 +97,22 @@ module dwk_code_window
   );
 
   dwk_code_mem u_mem (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load       (arm),
-      .active     (active && memory),
-      .advance    (shift && memory),
-      .base       (base),
-      .length     (length),
-      .chip       (memory_chip),
-      .last       (memory_last),
-      .ready      (memory_ready),
-      .fetch_req  (fetch_req),
-      .fetch_addr (fetch_addr),
-      .fetch_grant(fetch_grant),
-      .fetch_valid(fetch_valid),
-      .fetch_data (fetch_data),
-      .underrun   (underrun)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load          (arm),
+      .active        (active && memory),
+      .advance       (shift && memory),
+      .base          (base),
+      .length        (length),
+      .chip          (memory_chip),
+      .last          (memory_last),
+      .ready         (memory_ready),
+      .fetch_req_next(fetch_req_next),
+      .fetch_addr    (fetch_addr),
+      .fetch_grant   (fetch_grant),
+      .fetch_valid   (fetch_valid),
+      .fetch_data    (fetch_data),
+      .underrun      (underrun)
   );
 
   assign gen_chip     = memory ? memory_chip : gold_chip;

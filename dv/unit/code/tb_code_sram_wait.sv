@@ -51,7 +51,7 @@ module tb_code_sram_wait;
 
   logic [ GENERATORS-1:0]                  gen_req = '0;
   logic [ GENERATORS-1:0][CODE_ADDR_W-1:0] gen_addr = '0;
-  logic [ GENERATORS-1:0]                  gen_grant;
+  logic [ GENERATORS-1:0]                  gen_granted;
   logic [ GENERATORS-1:0]                  gen_valid;
   logic                                    host_req = 1'b0;
   logic                                    host_write = 1'b0;
@@ -73,9 +73,9 @@ module tb_code_sram_wait;
   ) u_sram (
       .clk           (clk),
       .rst_n         (rst_n),
-      .gen_req       (gen_req),
+      .gen_req_next  (gen_req & ~gen_granted),
       .gen_addr      (gen_addr),
-      .gen_grant     (gen_grant),
+      .gen_granted   (gen_granted),
       .gen_valid     (gen_valid),
       .host_req      (host_req),
       .host_write    (host_write),
@@ -112,7 +112,9 @@ module tb_code_sram_wait;
     end
   end
 
-  // Reads come back in grant order, four cycles after their grant
+  // Reads come back in grant order, four cycles after their grant. A
+  // generator grant is seen one cycle late, so it is queued ahead of a window
+  // grant of the same cycle.
   always @(posedge clk) begin
     logic [CODE_ADDR_W-1:0] address;
     if (rst_n && ready) begin
@@ -127,7 +129,7 @@ module tb_code_sram_wait;
         end
       end
       for (int generator = 0; generator < GENERATORS; generator++) begin
-        if (gen_grant[generator]) begin
+        if (gen_granted[generator]) begin
           pending_addr.push_back(gen_addr[generator]);
         end
       end
@@ -144,14 +146,16 @@ module tb_code_sram_wait;
   // Requesters
   // ===========================================================================
 
-  // Generators drop a request at its grant. The armed channel's two
-  // generators ask again one cycle after their first word arrives.
+  // Generators hold a request until their grant reaches them, one cycle
+  // after the arbiter took it, and offer the code SRAM the request of the
+  // next cycle. The armed channel's two generators ask again one cycle after
+  // their first word arrives.
   bit [GENERATORS-1:0] second_due = '0;
 
   always @(posedge clk) begin
     logic [GENERATORS-1:0] granted;
     logic [GENERATORS-1:0] delivered;
-    granted   = gen_grant;
+    granted   = gen_granted;
     delivered = gen_valid;
     #1;
     gen_req &= ~granted;
