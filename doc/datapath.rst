@@ -129,6 +129,12 @@ cycle in which the request held on ``req[b]`` and ``addr`` is taken, and
 ``valid[b]`` is high with the word on ``data[b]`` (chip ``i`` in bit ``i``)
 exactly four cycles later, so reads are delivered in the order granted.
 
+Each generator request is registered beside the round robin, from the value
+the request will take in the next cycle, and is cleared there by its grant.
+The generator sees its grant one cycle later, in the cycle in which it drops
+the request. The cycles given in this section are those in which the round
+robin sees a request and gives its grant.
+
 A request of the round robin is held until its grant. The one exception is a
 generator whose channel is armed again or becomes IDLE. Its request is
 withdrawn from the next cycle on, and a fetch after an arm is a new request.
