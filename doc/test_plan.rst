@@ -67,6 +67,10 @@ The features and the tests that cover them are listed below.
        before READY (CA-3)
      - ``code_sram_wait``, ``top_code_wait``, ``top_memory_early``,
        ``make formal`` (``sram``)
+   * - Registered generator grant: a generator armed again from the cycle of
+       its grant to after the word arrives, on its first and its second
+       fetch, discards the old word and steps the new code through its wrap
+     - ``code_mem_arm``
    * - Front end: tick, strobe fault and skew, 64-bit count
      - ``fe``, ``top_errors_reset``, ``make formal`` (``fe_count``)
    * - Decimator and magnitude histograms: windows, restarts, stops, writes

@@ -1,0 +1,6 @@
+rtl/dwk_pkg.sv
+-f rtl/common/common.f
+-f rtl/common/checkers.f
+-f rtl/code/code.f
+-f rtl/code/code_chk.f
+dv/unit/code/tb_code_mem_arm.sv
