@@ -210,12 +210,10 @@ The outcome checked in every case is the one the specification states.
        ABORTED result that finds the result queue full is dropped with no
        ACQ_DONE
    * - PPS_CTRL.ARM after the tick of an armed sample
-     - ``top_pps_overlap`` (known issue). An ARM completed one to four cycles
-       after the tick of the armed sample, before the rise, must leave that
-       edge in place and give a second edge at its own sample. A new sample
-       that ticks while ``pps_out`` is high, with a later end, extends the
-       pulse. With the ARM completed one cycle after the tick the first edge
-       is missing
+     - ``top_pps_overlap``. An ARM completed one to four cycles after the
+       tick of the armed sample, before the rise, leaves that edge in place
+       and gives a second edge at its own sample. A new sample that ticks
+       while ``pps_out`` is high, with a later end, extends the pulse
 
 3. Coverage
 ===========

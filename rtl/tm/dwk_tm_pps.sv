@@ -141,10 +141,10 @@ module dwk_tm_pps
   logic              rise;
   logic              fall;
 
-  // Once the tick of S has passed, the edge is committed and a new command
-  // only replaces the waiting one. A tick of S that comes while the pulse
-  // is still high restarts the width, so the pulse is extended.
-  assign start = waiting && tick && match && !arm_accept;
+  // The tick of S commits the edge, even with a new command accepted in the
+  // same cycle, because that command was completed after the tick. A tick of
+  // S while the pulse is high only restarts the width from the new command.
+  assign start = waiting && tick && match;
   assign rise  = (start && delay == 2'd0) || (counting && countdown == 2'd1);
   assign fall  = (width_counting && tick && last_tick && !start) || fall_pending;
   assign armed = waiting;
@@ -173,7 +173,7 @@ module dwk_tm_pps
       residual         <= '0;
     end else begin
       late  <= arm && arm_late;
-      fired <= rise;
+      fired <= rise && !pps_out;
       match <= target == next_time;
 
       // Command, then the tick of sample S
@@ -217,8 +217,10 @@ module dwk_tm_pps
 
       // Output
       // A fall that meets the rise (c = 3 with a width of one regular
-      // sample) is held for one cycle, so the pulse is never empty.
-      if (rise) begin
+      // sample) is held for one cycle, so the pulse is never empty. The rise
+      // of a command that extends a high pulse is not an edge, so it leaves
+      // the residual and PPS_FIRED alone.
+      if (rise && !pps_out) begin
         pps_out      <= 1'b1;
         residual     <= (start) ? command_residual : edge_residual;
         fall_pending <= fall;

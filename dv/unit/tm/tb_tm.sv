@@ -634,7 +634,29 @@ module tb_tm;
     bit expected_pps;
     longint unsigned sample;
 
-    // A command completing in this cycle replaces the waiting one first
+    // Tick of S, then the tick of S + width. A pulse that is still high
+    // only takes the end of the new edge, with no PPS_FIRED and no residual.
+    if (m_pps_armed && time_bus.tick && t_cycle == m_pps_sample) begin
+      if (!m_pulse) begin
+        m_fired_cycle    = cycle + 1 + m_pps_cycles;
+        m_rise_cycle     = m_fired_cycle;
+        m_pulse_residual = m_pps_residual_command;
+      end else begin
+        pps_extended++;
+      end
+      m_pps_armed   = 1'b0;
+      m_pulse       = 1'b1;
+      m_fall_sample = m_pps_sample + ((width == 0) ? 1 : width);
+      m_fall_known  = 1'b0;
+      pps_cases_seen[m_pps_cycles]++;
+      if (long_gap_sample == m_pps_sample) pps_gap_edges++;
+    end else if (m_pulse && !m_fall_known && time_bus.tick && t_cycle == m_fall_sample) begin
+      m_fall_known = 1'b1;
+      m_fall_cycle = (cycle + 1 > m_fired_cycle + 1) ? cycle + 1 : m_fired_cycle + 1;
+    end
+
+    // A command accepted in the tick cycle of S was completed after that
+    // tick, so it waits for its own sample
     if (arm) begin
       m_command_t = t_cycle;
       sample = {m_pps_high, m_pps_low};
@@ -647,27 +669,6 @@ module tb_tm;
         m_pps_cycles           = pps_cycles(m_pps_fraction);
         m_pps_residual_command = pps_residual(m_pps_fraction);
       end
-    end
-
-    // Tick of S, then the tick of S + width. A pulse that is still high
-    // is extended to the width of the new edge.
-    if (m_pps_armed && time_bus.tick && t_cycle == m_pps_sample) begin
-      m_fired_cycle = cycle + 1 + m_pps_cycles;
-      if (!m_pulse) begin
-        m_rise_cycle = m_fired_cycle;
-      end else begin
-        pps_extended++;
-      end
-      m_pps_armed      = 1'b0;
-      m_pulse          = 1'b1;
-      m_fall_sample    = m_pps_sample + ((width == 0) ? 1 : width);
-      m_fall_known     = 1'b0;
-      m_pulse_residual = m_pps_residual_command;
-      pps_cases_seen[m_pps_cycles]++;
-      if (long_gap_sample == m_pps_sample) pps_gap_edges++;
-    end else if (m_pulse && !m_fall_known && time_bus.tick && t_cycle == m_fall_sample) begin
-      m_fall_known = 1'b1;
-      m_fall_cycle = (cycle + 1 > m_fired_cycle + 1) ? cycle + 1 : m_fired_cycle + 1;
     end
 
     // Output of this cycle
@@ -818,8 +819,10 @@ module tb_tm;
     idle(4);
   endtask
 
-  // A new command applied in the tick cycle of the waiting one replaces it
-  task automatic pps_replace_at_tick();
+  // A new command accepted in the cycle before the tick of the waiting one
+  // replaces it. One accepted in the tick cycle was completed after the tick,
+  // so the waiting edge goes ahead and the new one follows.
+  task automatic pps_replace_at_tick(input int unsigned early);
     longint unsigned sample;
     int unsigned edges_before;
 
@@ -832,14 +835,17 @@ module tb_tm;
     write_reg(TM_PPS_CTRL, 32'h1);
     write_reg(TM_PPS_LO, sample[31:0] + 32'd3);
     edges_before = pps_edges;
-    if (ack_latency > 2) $fatal(1, "answer latency %0d too long for this case", ack_latency);
+    if (ack_latency + early > 2) $fatal(1, "answer latency %0d too long for this case", ack_latency);
     wait_sample(sample - 1);
-    idle(2 - ack_latency);
+    idle(2 - ack_latency - early);
     write_reg(TM_PPS_CTRL, 32'h1);
     idle(8);
-    if (pps_edges != edges_before) fail("replaced PPS command fired");
+    if (pps_edges != edges_before + 1 - early) begin
+      fail($sformatf("PPS command accepted %0d cycles before the tick: %0d edges", early,
+                     pps_edges - edges_before));
+    end
     while (m_pulse || m_pps_armed) @(posedge clk);
-    if (pps_edges != edges_before + 1) fail("replacing PPS command did not fire");
+    if (pps_edges != edges_before + 2 - early) fail("replacing PPS command did not fire");
     idle(4);
   endtask
 
@@ -929,7 +935,8 @@ module tb_tm;
       pps_overlap(2);
       pps_overlap(3);
       pps_overlap(4);
-      pps_replace_at_tick();
+      pps_replace_at_tick(0);
+      pps_replace_at_tick(1);
     end
     read_reg(TM_PPS_RESIDUAL, reply);
     read_reg(TM_PPS_CTRL, reply);
