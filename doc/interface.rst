@@ -212,6 +212,51 @@ Bit  Name               Set by
 20   CODE_UNDERRUN      Memory-code generator underrun
 ===  =================  ======================================================
 
+Each cause is set at the edge listed below. IRQ_STATUS reads the bit set in
+the cycle that follows that edge, and ``irq`` rises one cycle later. A W1C
+write that completes at the setting edge leaves the bit set, and one that
+completes at a later edge clears it. The edges ``j`` (event input), ``k``
+(tick) and ``e`` (the edge that completes an APB transfer) are those of
+Sections 2.1, 5 and 5.3.
+
+==================  ==========================================================
+Cause               Edge at which it is set
+==================  ==========================================================
+DUMP_READY          The edge that sets the channel's bit in DUMP_READY_0 or
+                    DUMP_READY_1
+LOCK_LOSS           The edge that sets the channel's bit in LOCK_LOSS_0 or
+                    LOCK_LOSS_1
+COMMIT_DONE         The edge at which COMMIT_STATUS.PENDING clears and
+                    RESULT takes the result of the commit
+COMMIT_ERR          As COMMIT_DONE
+START_LATE          As COMMIT_DONE
+LOOP_OVERRUN        For a second dump, the edge after the one that sets the
+                    channel's DUMP_READY bit for it. For a torn read, the
+                    edge after the loops end the read, which has no fixed
+                    relation to a port
+STROBE_FAULT        ``k + 1``, where ``k`` is the edge that samples the
+                    refused strobe
+STROBE_SKEW         ``k + 1``, where ``k`` is the edge that samples the
+                    skewed strobe
+EPOCH_LATE          ``e + 1`` of the refused EPOCH_CTRL write
+MEAS_READY          The edge after the one at which the epoch becomes
+                    visible in MEAS_LEVEL
+MEAS_OVERFLOW       ``k + 2`` of the dropped epoch (MEAS_DROPS counts it at
+                    ``k + 1``)
+PPS_LATE            ``e + 1`` of the refused PPS_CTRL write
+PPS_FIRED           The edge after the rise of ``pps_out``, so the bit
+                    reads set from the second cycle of the pulse
+EVENT               ``j + 3``, one edge after the tag is written
+EVENT_OVERFLOW      ``j + 3`` of the dropped tag
+HIST_READY          The edge after the copy to HIST_COUNT and WINDOWS
+ACQ_DONE            The edge after RESULTS counts the result
+ACQ_QUEUE_FULL      ``e`` of the refused ACQ_CMD write
+ECC_SINGLE          The edge at which CODE_ECC_SINGLE counts the error
+                    (Section 8)
+ECC_DOUBLE          The edge at which CODE_ECC_DOUBLE counts the error
+CODE_UNDERRUN       The edge that sets the generator's flag in CODE_UNDERRUN
+==================  ==========================================================
+
 4.3 Band Registers
 ------------------
 
@@ -472,6 +517,12 @@ Offset  Name             Access  Description
 0x06C   EVENT_LEVEL      RO      [3:0] tags held
 ======  ===============  ======  =============================================
 
+Every access to these registers has one wait state. For an access that
+completes at edge ``e``, a read returns the state after edge ``e - 2`` (the
+edge that ends its setup cycle), and a write or a pop takes effect at edge
+``e``. A request that completes at the tick edge of a sample acts before that
+tick, which is also how the late checks below count ``t``.
+
 5.1 Measurement Epoch
 ---------------------
 
@@ -488,6 +539,10 @@ zero. STOP stops it. A write with ARM and STOP together stops the
 scheduler and then applies the ARM unless it is late, and a late ARM leaves a
 running schedule as it was. EPOCH_LO and EPOCH_HI read back the values
 written, and EPOCH_PERIOD is read at each advance.
+
+An ARM or STOP that completes at the tick edge of ``E`` acts before that
+tick, so ``E`` is not latched, unless the ARM is late and leaves the schedule
+as it was. One that completes at a later edge acts after the epoch is latched.
 
 On the epoch sample every channel of every band copies its state into its
 latch registers in the same cycle. The values are those of the epoch sample
@@ -516,8 +571,11 @@ A channel that is not in RUN on the epoch sample has R1 to R4 zero. The
 measurement FIFO holds 512 words. The write pointer becomes visible to
 software only after the last word of an epoch, so MEAS_LEVEL never counts a
 partial epoch. An epoch that does not fit whole is dropped, MEAS_DROPS counts
-it and MEAS_OVERFLOW is set. Pops and collection can meet in any cycle and
-neither waits.
+it and MEAS_OVERFLOW is set. The room is taken at the tick of the epoch
+sample and counts every MEAS_DATA pop that completes at or before its tick
+edge. A pop that completes at a later edge, also the edge that ends the latch
+cycle, does not count. Pops and collection can meet in any cycle and neither
+waits.
 
 5.2 PPS
 -------
@@ -528,14 +586,23 @@ epoch command. A new command replaces an armed one.
 With ``c = ceil(3 * f / 2^32)`` (0 to 3) and ``k`` the tick cycle of sample
 ``S``, ``pps_out`` is high from cycle ``k + 1 + c``, counted in clock cycles
 whatever the strobes do. It stays high until the cycle after the tick of
-sample ``S + PPS_WIDTH``. PPS_RESIDUAL is written and PPS_FIRED is set at the
-rising edge. The ARM takes ``S`` and ``f``, and PPS_WIDTH is read at the tick
-of ``S``. PPS_CTRL.ARMED is high from the ARM until the tick of ``S``, and a
-command applied after that tick waits for its own ``S`` while the earlier edge
-proceeds. When the fall would come in the cycle of the rise (``c = 3`` with a
-width of one sample and regular strobes), ``pps_out`` is high for one cycle.
-When the tick of a new ``S`` comes while ``pps_out`` is high, the pulse is
-extended to the new width.
+sample ``S + PPS_WIDTH``. PPS_RESIDUAL is written at the rising edge and
+PPS_FIRED is set at the edge after it. The ARM takes ``S`` and ``f``, and
+PPS_WIDTH is read at the tick of ``S``. PPS_CTRL.ARMED is high from the ARM
+until the tick of ``S``. A command that completes at the tick edge of ``S``
+acts before that tick, so it replaces the armed command and that edge is not
+produced. A command that completes at a later edge waits for its own ``S``
+while the earlier edge proceeds. When the fall would come in the cycle of the
+rise (``c = 3`` with a width of one sample and regular strobes), ``pps_out``
+is high for one cycle.
+
+When the tick of a new ``S`` comes while ``pps_out`` is high, the pulse goes
+on and ends in the cycle after the tick of ``S + PPS_WIDTH`` of the new
+command, which can be earlier or later than the first end. The new command
+makes no rising edge, so it neither writes PPS_RESIDUAL nor sets PPS_FIRED.
+A new ``S`` cannot tick between the tick of an earlier ``S`` and its rise,
+because the margin of two samples puts it at least six cycles after that
+tick.
 
 5.3 Event Tags
 --------------
@@ -546,6 +613,12 @@ sampling it low. The tag is the sample count ``t`` and cycle phase ``p`` of
 cycle ``j - 1``. Tags go to an event FIFO of eight entries. A tag that finds
 the FIFO full is dropped and EVENT_OVERFLOW is set. Consecutive edges need
 ``event_in`` low for at least two edges in between.
+
+The tag is written to the FIFO at edge ``j + 2``. An EVENT_LO pop that
+completes at that edge or earlier makes room for it in a full FIFO, and one
+that completes later does not. On an empty FIFO, an EVENT_LO read returns
+the tag when it completes at edge ``j + 4`` or later. An earlier one gets
+PSLVERR and leaves the tag in the FIFO.
 
 6. Acquisition Registers
 ========================
@@ -741,9 +814,12 @@ delivered, CODE_ECC_SINGLE counts it, its word is captured and ECC_SINGLE is
 set. A double-bit error is delivered as read, CODE_ECC_DOUBLE counts it, its
 word is captured and ECC_DOUBLE is set. A read does not repair the word, so
 every read of a faulty word counts until the scrubber or a CODE_HIGH write
-replaces it. A CODE_CLEAR in the cycle of an error clears the count first and
-then counts the error, and an underrun flag raised in the cycle of a clear
-stays set.
+replaces it. An error is counted at the edge that ends the cycle in which its
+checked word is delivered, four cycles after the grant of its read. For an
+APB window read this is the edge that completes the read. CODE_CLEAR acts at
+the edge before the one that completes its write. When a clear and an error
+meet on one edge, the count is cleared first and then counts the error, and
+an underrun flag raised at that edge stays set.
 
 The scrubber reads one word every INTERVAL cycles, in address order with wrap,
 from word 0 after reset. The first scrub read is requested INTERVAL cycles
@@ -818,3 +894,17 @@ The outcome where requests meet on one address or resource is listed below.
      - ABORT, then PUSH, then POP.
    * - Histogram register write against a window end
      - The ending window is copied first, then the write starts a new window.
+   * - PPS_CTRL.ARM against the tick of the armed ``S``
+     - Completed at the tick edge, the new command replaces the armed one and no edge is produced for it. A late command is refused and the armed edge goes ahead. Completed at a later edge, the armed edge goes ahead and the new command waits for its own ``S``.
+   * - EPOCH_CTRL ARM or STOP against the tick of ``E``
+     - Completed at the tick edge, the command acts first and ``E`` is not latched, unless the ARM is late. Completed at a later edge, ``E`` is latched first.
+   * - New PPS sample against a high pulse
+     - The pulse ends with the new command, earlier or later than the first end. No PPS_RESIDUAL write and no PPS_FIRED.
+   * - Event tag against an EVENT_LO pop of a full FIFO
+     - A pop completed at or before the tag write (edge ``j + 2``) makes room and the tag is kept. A later pop does not, and the tag is dropped with EVENT_OVERFLOW.
+   * - EVENT_LO read of an empty FIFO against a tag write
+     - PSLVERR unless the read completes at edge ``j + 4`` or later. The tag stays.
+   * - Epoch latch against a MEAS_DATA pop of a full FIFO
+     - A pop completed at or before the tick edge of the epoch sample counts as room. A later pop does not, and the epoch is dropped.
+   * - CODE_CLEAR against an error or an underrun
+     - On one edge, the count is cleared first and then counts the error, and the underrun flag stays set (Section 8).
