@@ -176,11 +176,12 @@ in every cycle of a reset.
 
 The meeting points of the interface specification (Section 9 and the
 register sections) that the tests below drive at the top level, with the
-collision placed on one cycle by the testbench, are listed below. Where the
-specification gives no latency for an event, the testbench first measures
-the cycle in which the bit reads set from ``irq`` on a trigger with no clear
-near it, and then places the clear on that cycle and on the cycles around it.
-The outcome checked in every case is the one the specification states.
+collision placed on one cycle by the testbench, are listed below. The
+testbench first measures the edge at which an interrupt bit is set from
+``irq`` on a trigger with no clear near it, checks it against the setting
+edge of the specification, and then places the clear on that edge and on the
+edges around it. The outcome checked in every case is the one the
+specification states.
 
 .. list-table::
    :header-rows: 1
@@ -214,6 +215,20 @@ The outcome checked in every case is the one the specification states.
        tick of the armed sample, before the rise, leaves that edge in place
        and gives a second edge at its own sample. A new sample that ticks
        while ``pps_out`` is high, with a later end, extends the pulse
+   * - Requests at the tick edge of their sample, FIFO pops against writes
+     - ``top_time_meets``. A PPS_CTRL.ARM completed at the tick edge of the
+       armed sample replaces it, and a late one there leaves it. EPOCH_CTRL
+       STOP and ARM at the tick edge of the epoch keep it from being latched,
+       a STOP one edge later does not. A new sample inside a high pulse with
+       an earlier end cuts the pulse, with no PPS_FIRED and the first
+       residual kept. A tag meets EVENT_LO pops completing one edge before to
+       two edges after its write into a full FIFO, and two to five edges
+       after its sampling edge on an empty one. An epoch that needs one word
+       meets a MEAS_DATA pop at its tick edge (kept) and one edge later
+       (dropped). The setting edges of PPS_LATE, PPS_FIRED, EPOCH_LATE,
+       EVENT_OVERFLOW and MEAS_OVERFLOW are checked against Section 4.2 of
+       the interface specification, and ``top_irq_clear`` checks those of
+       PPS_FIRED, EVENT and STROBE_FAULT
 
 3. Coverage
 ===========

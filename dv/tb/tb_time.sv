@@ -644,6 +644,7 @@ module tb_time;
 
   localparam int EPOCH_WORDS = HEADER_WORDS + LATCH_WORDS * NUM_BANDS * CHANNELS;
   localparam int FIFO_WORDS = 512;
+  localparam int EVENT_SLOTS = 8;
   localparam logic [31:0] SHORT_PERIODS[4] = '{1, 2, 64, 127};
 
   task automatic arm_epoch(input longint unsigned epoch, input logic [31:0] period);
@@ -885,9 +886,7 @@ module tb_time;
   // W1C of PPS_FIRED completed at offset edges from the edge that sets it, with
   // the bit clear or already set before. A clear at or before the setting edge
   // leaves the bit set, a later one clears it. The setting edge is taken from
-  // irq on a pulse with no clear, because the specification sets the bit at the
-  // rising edge of pps_out without saying whether it reads set in the first
-  // cycle of the pulse or in the second.
+  // irq on a pulse with no clear and must be the edge after the rise.
   task automatic test_irq_clear();
     localparam logic [31:0] FIRED = 32'(1) << IRQ_PPS_FIRED;
     localparam int unsigned RISE_AFTER_TICK = 4;
@@ -922,6 +921,9 @@ module tb_time;
                      u_checks.pps_rise));
     end
     set_after_rise = int'(irq_edge - 1 - u_checks.pps_rise);
+    if (set_after_rise != 1) begin
+      fail($sformatf("PPS_FIRED set %0d edges after the rise, expected 1", set_after_rise));
+    end
     $display("PPS_FIRED reads set %0d cycles after pps_out rises, irq one cycle later",
              set_after_rise);
     wait_sample(target + 6);
@@ -1038,6 +1040,10 @@ module tb_time;
     irq_edge = u_checks.edge_count;
     latency = int'(irq_edge - 1 - start);
     $display("%s reads set %0d cycles after the edge that samples its trigger", name, latency);
+    if (latency != (kind == TRIGGER_STROBE ? 1 : 3)) begin
+      fail($sformatf("%s set %0d edges after its trigger, expected %0d", name, latency,
+                     kind == TRIGGER_STROBE ? 1 : 3));
+    end
     if (kind == TRIGGER_EVENT) begin
       drain_events();
     end
@@ -1146,6 +1152,321 @@ module tb_time;
       $display("PPS sample ticking %0d samples into a pulse: one pulse to sample %0d", depth,
                second + 12);
     end
+  endtask
+
+  // A read placed so that it completes at complete_edge, as write_at
+  task automatic read_at(input longint unsigned complete_edge,
+                         input logic [APB_ADDR_W-1:0] address, output logic [31:0] value,
+                         output logic error);
+    int unsigned lead = address >= ADDR_TM ? 3 : 2;
+    while (u_checks.edge_count + lead < complete_edge) begin
+      step();
+    end
+    if (u_checks.edge_count + lead != complete_edge) begin
+      fail($sformatf("bench: read for edge %0d started after edge %0d", complete_edge,
+                     u_checks.edge_count));
+    end
+    apb(1'b0, address, '0, value, error);
+  endtask
+
+  // Edge at which the one enabled cause is set, from the first cycle with irq
+  // high. It leaves the bench's step() alone, so it can run beside a transfer.
+  task automatic watch_irq(input longint unsigned limit, output longint unsigned set_edge);
+    set_edge = 0;
+    while (u_checks.edge_count < limit) begin
+      @(posedge clk);
+      #1;
+      if (irq === 1'b1) begin
+        set_edge = u_checks.edge_count - 1;
+        return;
+      end
+    end
+  endtask
+
+  function automatic void expect_set_edge(input string name, input longint unsigned set_edge,
+                                          input longint unsigned expected);
+    if (set_edge != expected) begin
+      fail($sformatf("%s set at edge %0d, expected %0d", name, set_edge, expected));
+    end else begin
+      $display("%s set at edge %0d as expected", name, set_edge);
+    end
+  endfunction
+
+  // Every edge of a tag is sampled at trigger, with the event FIFO full or empty
+  task automatic tag_against_pop(input bit full, input longint offset);
+    localparam logic [31:0] OVERFLOW = 32'(1) << IRQ_EVENT_OVERFLOW;
+    logic [31:0] value;
+    logic error;
+    longint unsigned trigger;
+    longint unsigned complete;
+    longint unsigned set_edge;
+    bit kept;
+    int unsigned level;
+    drain_events();
+    if (full) begin
+      repeat (EVENT_SLOTS) mark();
+    end
+    step(20);
+    clear_causes();
+    write(IRQ_ENABLE, OVERFLOW);
+    trigger = u_checks.edge_count + 12;
+    complete = trigger + 2 + longint'(offset);
+    fork
+      trigger_at(TRIGGER_EVENT, trigger);
+      read_at(complete, tm(TM_EVENT_LO), value, error);
+      watch_irq(trigger + 12, set_edge);
+    join
+    step(20);
+    if (full) begin
+      // A pop completing at or before the tag write makes room for it
+      kept = offset <= 0;
+      level = kept ? EVENT_SLOTS : EVENT_SLOTS - 1;
+      check(tm(TM_EVENT_LEVEL), level, 32'hF);
+      check(IRQ_STATUS, kept ? 0 : OVERFLOW, OVERFLOW);
+      if (error) begin
+        fail("EVENT_LO on a full FIFO got PSLVERR");
+      end
+      if (!kept) begin
+        expect_set_edge("EVENT_OVERFLOW", set_edge, trigger + 3);
+      end
+      $display("tag written at edge %0d, pop completed at edge %0d of a full FIFO: tag %s",
+               trigger + 2, complete, kept ? "kept" : "dropped");
+    end else begin
+      // A read sees the tag when its setup cycle ends at or after the tag write
+      kept = complete >= trigger + 4;
+      if (error == kept) begin
+        fail($sformatf("EVENT_LO completed at edge %0d, tag written at edge %0d: PSLVERR %0d",
+                       complete, trigger + 2, error));
+      end
+      check(tm(TM_EVENT_LEVEL), kept ? 0 : 1, 32'hF);
+      $display("tag written at edge %0d, pop completed at edge %0d of an empty FIFO: %s",
+               trigger + 2, complete, kept ? "that tag" : "PSLVERR");
+    end
+    write(IRQ_ENABLE, 0);
+    drain_events();
+  endtask
+
+  // A MEAS_DATA pop completing at the tick edge of an epoch that needs its word,
+  // or one edge later
+  task automatic epoch_against_pop(input int unsigned late_by);
+    localparam logic [31:0] DROPPED = 32'(1) << IRQ_MEAS_OVERFLOW;
+    logic [31:0] level;
+    logic [31:0] drops;
+    logic [31:0] value;
+    logic error;
+    longint unsigned epoch;
+    longint unsigned tick_edge;
+    longint unsigned set_edge;
+    int unsigned latched_before;
+    bit kept = late_by == 0;
+
+    // Fill to one word less than an epoch of room
+    read(tm(TM_MEAS_LEVEL), level);
+    while (FIFO_WORDS - int'(level[9:0]) >= EPOCH_WORDS) begin
+      epoch = u_checks.sample_now + EPOCH_MARGIN + 8;
+      arm_epoch(epoch, 0);
+      wait_sample(epoch + 80);
+      read(tm(TM_MEAS_LEVEL), level);
+    end
+    pop_words(int'(level[9:0]) - (FIFO_WORDS - EPOCH_WORDS + 1));
+    check(tm(TM_MEAS_LEVEL), FIFO_WORDS - EPOCH_WORDS + 1, 32'h3FF);
+    read(tm(TM_MEAS_DROPS), drops);
+    clear_causes();
+    write(IRQ_ENABLE, DROPPED);
+
+    latched_before = u_checks.epoch_sequence;
+    epoch = u_checks.sample_now + EPOCH_MARGIN + 8;
+    arm_epoch(epoch, 0);
+    wait_before(epoch, tick_edge);
+    fork
+      read_at(tick_edge + late_by, tm(TM_MEAS_DATA), value, error);
+      watch_irq(tick_edge + 12, set_edge);
+    join
+    if (kept) begin
+      check(IRQ_STATUS, 0, DROPPED);
+    end else begin
+      expect_set_edge("MEAS_OVERFLOW", set_edge, tick_edge + 2);
+    end
+    wait_sample(epoch + 80);
+    if (u_checks.epoch_sequence != latched_before + 1) begin
+      fail("bench: epoch not latched");
+    end
+    check(tm(TM_MEAS_DROPS), drops + (kept ? 0 : 1));
+    check(tm(TM_MEAS_LEVEL), kept ? FIFO_WORDS : FIFO_WORDS - EPOCH_WORDS, 32'h3FF);
+    $display("MEAS_DATA pop completed %0d edges after the tick of an epoch that needs its word: epoch %s",
+             late_by, kept ? "kept" : "dropped");
+    write(IRQ_ENABLE, 0);
+  endtask
+
+  // Requests that complete at the tick edge of the sample they act on, and the
+  // setting edges of the time unit's interrupt causes
+  task automatic test_meets();
+    localparam logic [31:0] FIRED = 32'(1) << IRQ_PPS_FIRED;
+    longint unsigned first;
+    longint unsigned second;
+    longint unsigned tick_edge;
+    longint unsigned set_edge;
+    int unsigned edges;
+    int unsigned number;
+    reset_block(tm(TM_PPS_CTRL), 0);
+    clear_causes();
+
+    // PPS_CTRL.ARM completed at the tick edge of the armed sample replaces it
+    write(tm(TM_PPS_FRAC), 0);
+    write(tm(TM_PPS_WIDTH), 2);
+    edges = u_checks.pps_edges;
+    first = u_checks.sample_now + 30;
+    write(tm(TM_PPS_LO), first[31:0]);
+    write(tm(TM_PPS_HI), first[63:32]);
+    write(tm(TM_PPS_CTRL), 1);
+    second = first + 6;
+    write(tm(TM_PPS_LO), second[31:0]);
+    wait_before(first, tick_edge);
+    write_at(tick_edge, tm(TM_PPS_CTRL), 1);
+    check(tm(TM_PPS_CTRL), 1, 1);
+    wait_sample(second + 8);
+    if (u_checks.pps_edges != edges + 1 || u_checks.pps_rise < tick_edge + 18) begin
+      fail($sformatf("PPS command completed at the tick edge of the armed sample: %0d edges",
+                     u_checks.pps_edges - edges));
+    end else begin
+      $display("PPS command completed at the tick edge of sample %0d replaced it", first);
+    end
+
+    // A late command at that edge is refused, so the armed edge goes ahead
+    write(IRQ_ENABLE, 32'(1) << IRQ_PPS_LATE);
+    edges = u_checks.pps_edges;
+    first = u_checks.sample_now + 30;
+    write(tm(TM_PPS_LO), first[31:0]);
+    write(tm(TM_PPS_HI), first[63:32]);
+    write(tm(TM_PPS_CTRL), 1);
+    clear_causes();
+    wait_before(first, tick_edge);
+    fork
+      write_at(tick_edge, tm(TM_PPS_CTRL), 1);
+      watch_irq(tick_edge + 12, set_edge);
+    join
+    expect_set_edge("PPS_LATE", set_edge, tick_edge + 1);
+    wait_sample(first + 8);
+    if (u_checks.pps_edges != edges + 1) begin
+      fail("late PPS command at the tick edge removed the armed edge");
+    end
+
+    // PPS_FIRED is set at the edge after the rise
+    write(IRQ_ENABLE, FIRED);
+    clear_causes();
+    first = u_checks.sample_now + 20;
+    write(tm(TM_PPS_FRAC), 32'hAAAA_AAAB);
+    write(tm(TM_PPS_LO), first[31:0]);
+    write(tm(TM_PPS_HI), first[63:32]);
+    write(tm(TM_PPS_CTRL), 1);
+    wait_before(first, tick_edge);
+    watch_irq(tick_edge + 12, set_edge);
+    expect_set_edge("PPS_FIRED", set_edge, tick_edge + 1 + 3 + 1);
+    wait_sample(first + 6);
+
+    // A new sample inside a high pulse with an earlier end: the pulse ends with
+    // the new command, and the extension neither sets PPS_FIRED nor writes PPS_RESIDUAL
+    write(tm(TM_PPS_FRAC), 32'h5555_5556);
+    write(tm(TM_PPS_WIDTH), 16);
+    first = u_checks.sample_now + 30;
+    second = first + 8;
+    write(tm(TM_PPS_LO), first[31:0]);
+    write(tm(TM_PPS_HI), first[63:32]);
+    write(tm(TM_PPS_CTRL), 1);
+    write(tm(TM_PPS_LO), second[31:0]);
+    write(tm(TM_PPS_HI), second[63:32]);
+    edges = u_checks.pps_edges;
+    number = u_checks.pps_extensions;
+    wait_sample(first);
+    write(tm(TM_PPS_WIDTH), 2);
+    write(tm(TM_PPS_FRAC), 32'hAAAA_AAAB);
+    write(tm(TM_PPS_CTRL), 1);
+    if (u_checks.sample_now + 2 > second) begin
+      fail("bench: extending PPS command completed too late");
+    end
+    check(IRQ_STATUS, FIRED, FIRED);
+    clear_causes();
+    wait_sample(second + 2);
+    if (pps_out !== 1'b1) begin
+      fail("pps_out low before the tick of the new end");
+    end
+    wait_sample(second + 3);
+    step(2);
+    if (pps_out !== 1'b0) begin
+      fail("pps_out still high after the new end");
+    end
+    if (u_checks.pps_edges != edges + 1 || u_checks.pps_extensions != number + 1) begin
+      fail($sformatf("shortening PPS command: %0d edges, %0d extensions",
+                     u_checks.pps_edges - edges, u_checks.pps_extensions - number));
+    end
+    check(IRQ_STATUS, 0, FIRED);
+    check(tm(TM_PPS_RESIDUAL), 32'hFFFF_FFFE);
+    write(IRQ_ENABLE, 0);
+    write(tm(TM_PPS_WIDTH), 1);
+    write(tm(TM_PPS_FRAC), 0);
+
+    // EPOCH_CTRL at the tick edge of the scheduled epoch: STOP and a new ARM
+    // come first, so that epoch is not latched; one edge later it is
+    for (int unsigned kind = 0; kind < 3; kind++) begin
+      longint unsigned moved;
+      number = u_checks.epoch_sequence;
+      first = u_checks.sample_now + EPOCH_MARGIN + 20;
+      moved = first + EPOCH_MARGIN + 4;
+      arm_epoch(first, 0);
+      if (kind == 1) begin
+        write(tm(TM_EPOCH_LO), moved[31:0]);
+        write(tm(TM_EPOCH_HI), moved[63:32]);
+      end
+      wait_before(first, tick_edge);
+      write_at(tick_edge + (kind == 2 ? 1 : 0), tm(TM_EPOCH_CTRL), kind == 1 ? 1 : 2);
+      wait_sample(first + 80);
+      if (u_checks.epoch_sequence != number + (kind == 2 ? 1 : 0)) begin
+        fail($sformatf("EPOCH_CTRL %s at the tick edge of the epoch plus %0d: %0d epochs",
+                       kind == 1 ? "ARM" : "STOP", kind == 2 ? 1 : 0,
+                       u_checks.epoch_sequence - number));
+      end
+      if (kind == 1) begin
+        wait_sample(moved + 80);
+        if (u_checks.epoch_sequence != number + 1) begin
+          fail("epoch moved at the tick edge not latched at its new sample");
+        end
+      end
+      if (u_checks.epoch_sequence != number) begin
+        pop_words(EPOCH_WORDS);
+      end
+      check(tm(TM_EPOCH_CTRL), 0, 1);
+    end
+    $display("EPOCH_CTRL at the tick edge of its epoch: ARM and STOP act first");
+
+    // EPOCH_LATE at the edge after the write
+    write(IRQ_ENABLE, 32'(1) << IRQ_EPOCH_LATE);
+    clear_causes();
+    first = u_checks.sample_now + 10;
+    write(tm(TM_EPOCH_LO), first[31:0]);
+    write(tm(TM_EPOCH_HI), first[63:32]);
+    fork
+      write(tm(TM_EPOCH_CTRL), 1);
+      watch_irq(u_checks.edge_count + 16, set_edge);
+    join
+    expect_set_edge("EPOCH_LATE", set_edge, u_checks.write_edge + 1);
+    write(IRQ_ENABLE, 0);
+
+    // Tags against pops of a full and of an empty event FIFO
+    u_checks.event_settle_guard = 1'b0;
+    for (longint offset = -1; offset <= 2; offset++) begin
+      tag_against_pop(1'b1, offset);
+    end
+    for (longint offset = 0; offset <= 3; offset++) begin
+      tag_against_pop(1'b0, offset);
+    end
+    u_checks.event_settle_guard = 1'b1;
+
+    // An epoch that needs the word of a pop at its tick edge
+    epoch_against_pop(0);
+    epoch_against_pop(1);
+    pop_words(FIFO_WORDS - EPOCH_WORDS);
+    clear_causes();
+    step(100);
   endtask
 
   // EVENT_LO pops with their setup cycle swept across the arrival of a new tag,
@@ -1267,6 +1588,7 @@ module tb_time;
       "event_pop": test_event_pop();
       "time_read": test_time_read();
       "pps_overlap": test_pps_overlap();
+      "meets": test_meets();
       default: $fatal(1, "unknown test %s", name);
     endcase
     step(20);

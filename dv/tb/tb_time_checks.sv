@@ -43,6 +43,11 @@ module tb_time_checks
   // The specification gives no latency for a tag, so pops keep this distance
   localparam int EVENT_SETTLE = 16;
 
+  // A tag is written two edges after the edge that first sees event_in high,
+  // and a dwk_tm read takes its value two edges before it completes
+  localparam int TAG_WRITE_DELAY = 2;
+  localparam int READ_AHEAD = 2;
+
   localparam longint CODE_TOLERANCE = 64'sd1 <<< 22;
   localparam longint CARRIER_TOLERANCE = 64'sd1 <<< 24;
 
@@ -50,6 +55,7 @@ module tb_time_checks
     longint unsigned sample;
     int unsigned     phase;
     longint unsigned edge_seen;
+    longint unsigned edge_written;
   } tag_t;
 
   typedef struct {
@@ -77,6 +83,7 @@ module tb_time_checks
   // ===========================================================================
 
   bit ticked = 1'b0;
+  bit tick_now = 1'b0;
   longint unsigned last_tick = 0;
   longint unsigned next_sample = 0;
   longint unsigned sample_now = 0;
@@ -144,6 +151,7 @@ module tb_time_checks
   longint unsigned tag_sample = 0;
   int unsigned tag_phase = 0;
   tag_t event_queue[$];
+  tag_t event_arriving[$];
   tag_t event_popped;
   longint unsigned event_last_edge = 0;
   int unsigned event_tags = 0;
@@ -522,7 +530,7 @@ module tb_time_checks
         if (event_settle_guard && edge_count < event_last_edge + EVENT_SETTLE) begin
           fail("bench: EVENT_LO popped while a tag may be in flight");
         end
-        if (event_queue.size() == 0) begin
+        if (event_queue.size() == 0 || event_queue[0].edge_written + READ_AHEAD > edge_count) begin
           if (!error || data !== '0) begin
             fail($sformatf("EVENT_LO on an empty FIFO: PSLVERR %0d, data %08x", error, data));
           end
@@ -584,6 +592,7 @@ module tb_time_checks
     pps_fall_set = 1'b0;
     pps_residual = '0;
     event_queue.delete();
+    event_arriving.delete();
     irq_enable = '0;
     transfer_open = 1'b0;
   endfunction
@@ -623,15 +632,17 @@ module tb_time_checks
       end
       expect_quiet = 1'b0;
 
-      // Tick, which a write completing at the same edge does not yet see
+      // Tick, which a request completing at the same edge does not yet see, so
+      // its events are taken after the APB transfers of this edge
       sample_before_edge = sample_now;
+      tick_now = 1'b0;
       if (fe_strobe[0] && (!ticked || edge_count - last_tick >= TICK_SPACING)) begin
         sample_now = next_sample;
         next_sample++;
         ticks_seen++;
         ticked = 1'b1;
         last_tick = edge_count;
-        on_tick(sample_now);
+        tick_now = 1'b1;
       end
       phase_now = ticked ? ((edge_count - last_tick > PHASE_MAX) ? PHASE_MAX
                                                                   : int'(edge_count - last_tick))
@@ -643,13 +654,9 @@ module tb_time_checks
         tag.sample = tag_sample;
         tag.phase = tag_phase;
         tag.edge_seen = edge_count;
+        tag.edge_written = edge_count + TAG_WRITE_DELAY;
         event_last_edge = edge_count;
-        if (event_queue.size() < EVENT_DEPTH) begin
-          event_queue.push_back(tag);
-          event_tags++;
-        end else begin
-          event_drops++;
-        end
+        event_arriving.push_back(tag);
       end
       event_previous = event_in;
 
@@ -693,6 +700,20 @@ module tb_time_checks
           irq_enable = merge(irq_enable, pwdata, pstrb);
           irq_enable_edge = edge_count;
         end
+      end
+
+      // Tag writes and tick events, after the pops and commands of this edge
+      while (event_arriving.size() != 0 && event_arriving[0].edge_written == edge_count) begin
+        automatic tag_t tag = event_arriving.pop_front();
+        if (event_queue.size() < EVENT_DEPTH) begin
+          event_queue.push_back(tag);
+          event_tags++;
+        end else begin
+          event_drops++;
+        end
+      end
+      if (tick_now) begin
+        on_tick(sample_now);
       end
 
       // Expected outputs of the cycle that follows this edge
