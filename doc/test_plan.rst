@@ -229,6 +229,12 @@ specification states.
        EVENT_OVERFLOW and MEAS_OVERFLOW are checked against Section 4.2 of
        the interface specification, and ``top_irq_clear`` checks those of
        PPS_FIRED, EVENT and STROBE_FAULT
+   * - CODE_CLEAR against an error count
+     - ``top_code_clear_meet``. A single-bit error placed by backdoor in the
+       next word of the scrubber is counted at an edge measured once from
+       ECC_SINGLE. A CODE_CLEAR of CODE_ECC_SINGLE then acts two edges before
+       to two edges after it. The count reads 1 up to the meeting edge and 0
+       after it
 
 3. Coverage
 ===========

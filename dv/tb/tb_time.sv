@@ -1469,6 +1469,64 @@ module tb_time;
     step(100);
   endtask
 
+  // A CODE_CLEAR of CODE_ECC_SINGLE swept across the edge at which a scrub read
+  // counts a single-bit error. The clear acts at the edge before its own
+  // completing edge, and on the error's edge it clears first and then counts.
+  task automatic test_code_clear();
+    localparam logic [APB_ADDR_W-1:0] CODE_BASE = ADDR_CODE_CTRL;
+    localparam logic [31:0] SINGLE = 32'(1) << IRQ_ECC_SINGLE;
+    localparam int unsigned INTERVAL = 40;
+    localparam int unsigned READY_WAIT = 4_200;
+    logic [31:0] value;
+    longint unsigned scrub_edge;
+    longint unsigned error_edge;
+    longint unsigned distance;
+    reset_block(CODE_BASE + APB_ADDR_W'(CODE_STATUS), 0);
+    step(READY_WAIT);
+    check(CODE_BASE + APB_ADDR_W'(CODE_STATUS), 1, 1);
+    write(IRQ_ENABLE, SINGLE);
+
+    // Distance from the CODE_SCRUB write to the count, on a trial with no clear
+    for (int trial = -3; trial <= 2; trial++) begin
+      longint unsigned clear_edge;
+      bit counted;
+      read(CODE_BASE + APB_ADDR_W'(CODE_SCRUB_ADDR), value);
+      u_dut.g_band[0].u_band.u_code.u_sram.u_array.g_flops.memory[value[11:0]][5] ^= 1'b1;
+      clear_causes();
+      write(CODE_BASE + APB_ADDR_W'(CODE_SCRUB), INTERVAL);
+      scrub_edge = u_checks.edge_count;
+      if (trial == -3) begin
+        watch_irq(scrub_edge + INTERVAL + 40, error_edge);
+        write(CODE_BASE + APB_ADDR_W'(CODE_SCRUB), 0);
+        if (error_edge == 0) begin
+          fail("no single-bit error counted by the scrubber");
+          return;
+        end
+        distance = error_edge - scrub_edge;
+        $display("scrub read counts its error %0d edges after the CODE_SCRUB write", distance);
+        check(CODE_BASE + APB_ADDR_W'(CODE_ECC_SINGLE), 1);
+        continue;
+      end
+
+      // The clear acts at clear_edge - 1, trial edges from the error
+      error_edge = scrub_edge + distance;
+      clear_edge = error_edge + 1 + longint'(trial);
+      fork
+        write_at(clear_edge, CODE_BASE + APB_ADDR_W'(CODE_CLEAR), 1);
+        watch_irq(error_edge + 8, scrub_edge);
+      join
+      write(CODE_BASE + APB_ADDR_W'(CODE_SCRUB), 0);
+      if (scrub_edge != error_edge) begin
+        fail($sformatf("error counted at edge %0d, expected %0d", scrub_edge, error_edge));
+      end
+      counted = trial <= 0;
+      check(CODE_BASE + APB_ADDR_W'(CODE_ECC_SINGLE), counted ? 1 : 0);
+      $display("CODE_CLEAR acting %0d edges from the error: count %0d", trial, counted);
+    end
+    write(IRQ_ENABLE, 0);
+    clear_causes();
+  endtask
+
   // EVENT_LO pops with their setup cycle swept across the arrival of a new tag,
   // one older tag held. The pop returns the older tag and the new one stays.
   task automatic test_event_pop();
@@ -1589,6 +1647,7 @@ module tb_time;
       "time_read": test_time_read();
       "pps_overlap": test_pps_overlap();
       "meets": test_meets();
+      "code_clear": test_code_clear();
       default: $fatal(1, "unknown test %s", name);
     endcase
     step(20);
