@@ -250,7 +250,7 @@ EVENT               ``j + 3``, one edge after the tag is written
 EVENT_OVERFLOW      ``j + 3`` of the dropped tag
 HIST_READY          The edge after the copy to HIST_COUNT and WINDOWS
 ACQ_DONE            The edge after RESULTS counts the result
-ACQ_QUEUE_FULL      ``e`` of the refused ACQ_CMD write
+ACQ_QUEUE_FULL      ``e - 1`` of the refused ACQ_CMD write
 ECC_SINGLE          The edge at which CODE_ECC_SINGLE counts the error
                     (Section 8)
 ECC_DOUBLE          The edge at which CODE_ECC_DOUBLE counts the error
