@@ -1465,8 +1465,42 @@ module tb_time;
     epoch_against_pop(0);
     epoch_against_pop(1);
     pop_words(FIFO_WORDS - EPOCH_WORDS);
+
+    acq_queue_full_edge();
     clear_causes();
     step(100);
+  endtask
+
+  // ACQ_QUEUE_FULL is set at the edge before the one that completes the refused PUSH
+  task automatic acq_queue_full_edge();
+    localparam logic [31:0] QUEUE_FULL = 32'(1) << IRQ_ACQ_QUEUE_FULL;
+    logic [31:0] unused;
+    logic error;
+    longint unsigned set_edge;
+    int unsigned pushes = 0;
+    write(ADDR_ACQ + APB_ADDR_W'(ACQ_JOB_CODE), 32'h000A_03FF);
+    write(ADDR_ACQ + APB_ADDR_W'(ACQ_JOB_TAPS), 32'h03A6_0204);
+    write(ADDR_ACQ + APB_ADDR_W'(ACQ_JOB_INIT), 32'h03FF_03FF);
+    write(ADDR_ACQ + APB_ADDR_W'(ACQ_JOB_BINS), 1);
+    write(ADDR_ACQ + APB_ADDR_W'(ACQ_JOB_HYP), 32'h0001_0000);
+    clear_causes();
+    write(IRQ_ENABLE, QUEUE_FULL);
+    do begin
+      fork
+        apb(1'b1, ADDR_ACQ + APB_ADDR_W'(ACQ_CMD), 1, unused, error);
+        watch_irq(u_checks.edge_count + 12, set_edge);
+      join
+      pushes++;
+    end while (!error && pushes < 8);
+    if (!error) begin
+      fail("bench: the acquisition job queue never filled");
+    end else begin
+      expect_set_edge("ACQ_QUEUE_FULL", set_edge, u_checks.edge_count - 1);
+    end
+    write(ADDR_ACQ + APB_ADDR_W'(ACQ_CMD), 2);
+    step(20);
+    write(ADDR_ACQ + APB_ADDR_W'(ACQ_CMD), 4);
+    write(IRQ_ENABLE, 0);
   endtask
 
   // A CODE_CLEAR of CODE_ECC_SINGLE swept across the edge at which a scrub read
