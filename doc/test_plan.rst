@@ -226,7 +226,7 @@ specification states.
        after its sampling edge on an empty one. An epoch that needs one word
        meets a MEAS_DATA pop at its tick edge (kept) and one edge later
        (dropped). The setting edges of PPS_LATE, PPS_FIRED, EPOCH_LATE,
-       EVENT_OVERFLOW, MEAS_OVERFLOW and ACQ_QUEUE_FULL are checked against
+       EVENT_OVERFLOW, MEAS_OVERFLOW, MEAS_READY and ACQ_QUEUE_FULL are checked against
        Section 4.2 of
        the interface specification, and ``top_irq_clear`` checks those of
        PPS_FIRED, EVENT and STROBE_FAULT

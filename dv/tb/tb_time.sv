@@ -1466,9 +1466,44 @@ module tb_time;
     epoch_against_pop(1);
     pop_words(FIFO_WORDS - EPOCH_WORDS);
 
+    meas_ready_edge();
     acq_queue_full_edge();
     clear_causes();
     step(100);
+  endtask
+
+  // MEAS_READY is set at the edge after the one that makes the epoch visible.
+  // The collection time of idle channels is fixed, so it is measured once and
+  // MEAS_LEVEL reads are then placed around the visible edge.
+  task automatic meas_ready_edge();
+    localparam logic [31:0] READY = 32'(1) << IRQ_MEAS_READY;
+    longint unsigned latency = 0;
+    write(IRQ_ENABLE, READY);
+    for (int trial = -1; trial <= 2; trial++) begin
+      longint unsigned epoch;
+      longint unsigned tick_edge;
+      longint unsigned set_edge;
+      logic [31:0] level;
+      logic error;
+      clear_causes();
+      epoch = u_checks.sample_now + EPOCH_MARGIN + 8;
+      arm_epoch(epoch, 0);
+      wait_before(epoch, tick_edge);
+      if (trial < 0) begin
+        watch_irq(tick_edge + 300, set_edge);
+        latency = set_edge - tick_edge;
+        $display("MEAS_READY set %0d edges after the tick of the epoch sample", latency);
+      end else begin
+        read_at(tick_edge + latency + longint'(trial), tm(TM_MEAS_LEVEL), level, error);
+        if (level[9:0] != (trial >= 1 ? EPOCH_WORDS : 0)) begin
+          fail($sformatf("MEAS_LEVEL %0d read at edge %0d, MEAS_READY at edge %0d", level[9:0],
+                         tick_edge + latency + longint'(trial), tick_edge + latency));
+        end
+      end
+      wait_sample(epoch + 80);
+      pop_words(EPOCH_WORDS);
+    end
+    write(IRQ_ENABLE, 0);
   endtask
 
   // ACQ_QUEUE_FULL is set at the edge before the one that completes the refused PUSH
