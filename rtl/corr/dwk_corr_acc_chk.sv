@@ -9,10 +9,13 @@ module dwk_corr_acc_chk
     localparam int ACCS      = 2 * TAPS,
     localparam int LANES     = ACCS / STEPS,
     localparam int WIPE_W    = 14,
-    localparam int PRODUCT_W = WIPE_W + REPLICA_W
+    localparam int PRODUCT_W = WIPE_W + REPLICA_W,
+    localparam int TABLE_W   = 10
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
+    input logic signed [TABLE_W-1:0]               cosine,
+    input logic signed [TABLE_W-1:0]               sine,
     input logic                                    wipe_load,
     input logic        [ LANES-1:0][    STEPS-1:0] written,
     input logic                                    clear,
@@ -28,7 +31,9 @@ module dwk_corr_acc_chk
     input logic                                    sat
 );
 
-  localparam longint WIPE_MAX = 15 * 543;
+  localparam longint AMPLITUDE = 384;
+  localparam longint SUM_MAX = 543;
+  localparam longint WIPE_MAX = 15 * SUM_MAX;
   localparam longint PRODUCT_MAX = WIPE_MAX * 24;
   localparam longint ACC_HIGH = (longint'(1) <<< (ACC_W - 1)) - 1;
 
@@ -71,6 +76,25 @@ module dwk_corr_acc_chk
   end
 
   // ===========================================================================
+  // Carrier entry
+  // ===========================================================================
+  // Every registered entry bounds the wipe-off at 15 times SUM_MAX
+  longint cosine_size;
+  longint sine_size;
+
+  assign cosine_size = cosine < 0 ? -longint'(cosine) : longint'(cosine);
+  assign sine_size   = sine < 0 ? -longint'(sine) : longint'(sine);
+
+  a_carrier_amplitude :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cosine_size <= AMPLITUDE && sine_size <= AMPLITUDE)
+  else $error("carrier entry %0d, %0d beyond %0d", cosine, sine, AMPLITUDE);
+
+  a_carrier_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) cosine_size + sine_size <= SUM_MAX)
+  else $error("carrier entry %0d, %0d sums beyond %0d", cosine, sine, SUM_MAX);
+
+  // ===========================================================================
   // Range
   // ===========================================================================
   longint wide_x_i;
@@ -95,6 +119,24 @@ module dwk_corr_acc_chk
   a_steps_apart :
   assert property (@(posedge clk) disable iff (!rst_n) (product_steps[0] & written[0]) == '0)
   else $error("a step follows itself");
+
+  a_product_one_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(product_steps[0]))
+  else $error("products formed for more than one step at once");
+
+  a_product_wiped :
+  assert property (@(posedge clk) disable iff (!rst_n) |product_steps[0] |-> wiped)
+  else $error("product formed before the first wipe-off");
+
+  // The add reads the accumulator of the step that it writes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_current
+    for (genvar owner = 0; owner < STEPS; owner++) begin : g_owner
+      a_current_source :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          written[lane][owner] |-> currents[lane] == acc[owner*LANES+lane] || clear)
+      else $error("lane %0d adds to another accumulator than step %0d's", lane, owner);
+    end
+  end
 
   // Every picked replica is within the replica range
   for (genvar lane = 0; lane < LANES; lane++) begin : g_replica

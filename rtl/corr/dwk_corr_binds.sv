@@ -35,18 +35,35 @@ bind dwk_corr dwk_corr_chk #(
 );
 
 bind dwk_corr_chan dwk_corr_chan_chk u_chan_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .epoch_seen (epoch_seen),
-    .epochs_done(epochs_done),
-    .epochs_last(epochs_last),
-    .dump_copy  (dump_copy),
-    .written    (written)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .epoch_seen    (epoch_seen),
+    .epochs_done   (epochs_done),
+    .epochs_last   (epochs_last),
+    .dump_copy     (dump_copy),
+    .written       (written),
+    .latch_capture (latch_capture),
+    .latch_run     (latch_run),
+    .state_next    (state_next),
+    .code_lock     (code_lock),
+    .carrier_lock  (carrier_lock),
+    .latch_epochs  (latch_epochs),
+    .ref_chip      (ref_chip),
+    .code_frac     (code_frac),
+    .carrier_cycles(carrier_cycles),
+    .carrier_phase (carrier_phase),
+    .latch_status  (latch_status),
+    .latch_code    (latch_code),
+    .latch_frac    (latch_frac),
+    .latch_cycles  (latch_cycles),
+    .latch_phase   (latch_phase)
 );
 
 bind dwk_corr_acc dwk_corr_acc_chk u_acc_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .cosine       (u_carrier.cosine),
+    .sine         (u_carrier.sine),
     .wipe_load    (wipe_load),
     .written      (adds),
     .clear        (clear),
