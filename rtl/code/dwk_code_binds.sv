@@ -39,21 +39,22 @@ bind dwk_code_window dwk_code_window_chk #(
 );
 
 bind dwk_code_gen dwk_code_gen_chk u_gen_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .load     (load),
-    .advance  (advance),
-    .stages   (stages),
-    .length   (length),
-    .taps1    (taps1),
-    .init1    (init1),
-    .taps2    (taps2),
-    .init2    (init2),
-    .register1(register1),
-    .register2(register2),
-    .chip     (chip),
-    .last     (last),
-    .index    (index)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .load      (load),
+    .advance   (advance),
+    .stages    (stages),
+    .length    (length),
+    .taps1     (taps1),
+    .init1     (init1),
+    .taps2     (taps2),
+    .init2     (init2),
+    .register1 (register1),
+    .register2 (register2),
+    .chip      (chip),
+    .last      (last),
+    .index     (index),
+    .index_plus(index_plus)
 );
 
 bind dwk_code_mem dwk_code_mem_chk u_mem_chk (
@@ -98,7 +99,10 @@ bind dwk_code_sram dwk_code_sram_chk #(
     .writeback  (writeback),
     .ready      (ready),
     .ram_en     (ram_en),
-    .ram_we     (ram_we)
+    .ram_we     (ram_we),
+    .ram_addr   (ram_addr),
+    .check_addr (check_addr),
+    .rotate_mask(rotate_mask)
 );
 
 bind dwk_code_ctrl dwk_code_ctrl_chk #(

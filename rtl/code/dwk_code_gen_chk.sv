@@ -19,7 +19,8 @@ module dwk_code_gen_chk
     input logic [STAGES_MAX-1:0] register2,
     input logic                  chip,
     input logic                  last,
-    input logic [    CHIP_W-1:0] index
+    input logic [    CHIP_W-1:0] index,
+    input logic [    CHIP_W-1:0] index_plus
 );
 
   // Loaded since reset
@@ -155,5 +156,9 @@ module dwk_code_gen_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       following |-> index == count && last == (count == length - 1'b1))
   else $error("generator chip index %0d, reference %0d", index, count);
+
+  a_reference_index_plus :
+  assert property (@(posedge clk) disable iff (!rst_n) following |-> index_plus == count + 1'b1)
+  else $error("generator next index %0d, reference %0d", index_plus, count + 1'b1);
 
 endmodule

@@ -29,7 +29,10 @@ module dwk_code_sram_chk
     input logic                                    writeback,
     input logic                                    ready,
     input logic                                    ram_en,
-    input logic                                    ram_we
+    input logic                                    ram_we,
+    input logic [CODE_ADDR_W-1:0]                  ram_addr,
+    input logic [CODE_ADDR_W-1:0]                  check_addr,
+    input logic [   GENERATORS:0]                  rotate_mask
 );
 
   localparam int CLEAR_CYCLES = CODE_WORDS;
@@ -117,6 +120,11 @@ module dwk_code_sram_chk
   ) && !any_grant ##1 ram_en && ram_we)
   else $error("scrub write-back outside its locked pair");
 
+  a_writeback_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      writeback |=> ram_en && ram_we && ram_addr == $past(check_addr))
+  else $error("scrub write-back to %h, read from %h", ram_addr, $past(check_addr));
+
   a_array_writes :
   assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
       ready
@@ -124,6 +132,53 @@ module dwk_code_sram_chk
       host_grant && host_write || writeback
   ))
   else $error("code SRAM written by neither a window write nor a write-back");
+
+  // ===========================================================================
+  // Window read wait
+  // ===========================================================================
+  // Open and locked cycles of a window read are counted apart. The mask
+  // covers the positions above the last one served, a wait sees at most one
+  // locked pair, and every open cycle served a position below the read's.
+  localparam int REQUESTERS = GENERATORS + 1;
+  localparam int LOCK_CYCLES = 3;
+  localparam int WAIT_W = $clog2(WAIT_LIMIT + 2);
+
+  logic               host_waiting;
+  logic [WAIT_W-1:0] wait_open;
+  logic [WAIT_W-1:0] wait_locked;
+  logic [WAIT_W-1:0] position;
+
+  assign host_waiting = host_req && !host_grant;
+  assign position = rotate_mask == '0 ? '0 : WAIT_W'(REQUESTERS - $countones(rotate_mask));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !host_waiting) begin
+      wait_open   <= '0;
+      wait_locked <= '0;
+    end else if (locked) begin
+      wait_locked <= wait_locked + 1'b1;
+    end else begin
+      wait_open <= wait_open + 1'b1;
+    end
+  end
+
+  a_host_wait_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_waiting |-> 32'(wait_open) + 32'(wait_locked) < WAIT_LIMIT)
+  else $error("window read waited %0d open and %0d locked cycles", wait_open, wait_locked);
+
+  a_rotate_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((rotate_mask << 1) & ~rotate_mask) == '0)
+  else $error("round robin mask %b has a gap", rotate_mask);
+
+  a_wait_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_locked <= WAIT_W'(LOCK_CYCLES))
+  else $error("window read saw %0d locked cycles", wait_locked);
+
+  a_wait_position :
+  assert property (@(posedge clk) disable iff (!rst_n) host_req |-> wait_open <= position)
+  else $error("window read waited %0d open cycles at position %0d", wait_open, position);
 
   // ===========================================================================
   // Clear
