@@ -34,6 +34,23 @@ bind dwk_trk dwk_trk_chk #(
     .bus_rdata    (bus_rdata)
 );
 
+bind dwk_trk_queue dwk_trk_queue_chk #(
+    .NUM_BANDS   (NUM_BANDS),
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_queue_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req_dump   (req_dump),
+    .req_commit (req_commit),
+    .pop        (pop),
+    .head_valid (head_valid),
+    .head_select(head_select),
+    .head_dump  (head_dump),
+    .queued     (queued),
+    .dump_flag  (dump_flag),
+    .ahead      (ahead)
+);
+
 bind dwk_trk_seq dwk_trk_seq_chk u_seq_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -62,7 +79,12 @@ bind dwk_trk_seq dwk_trk_seq_chk u_seq_chk (
     .ram_write     (ram_write),
     .ram_word      (ram_word),
     .cordic_start  (cordic_start),
-    .cordic_busy   (cordic_busy)
+    .cordic_busy   (cordic_busy),
+    .copy_last     (last_word),
+    .cordic_done   (u_path.cordic_done),
+    .div_start     (u_path.div_start),
+    .finished_run  (u_path.finished_run),
+    .runs_finished (u_path.runs_finished)
 );
 
 bind dwk_trk_path dwk_trk_path_chk u_path_chk (

@@ -33,7 +33,12 @@ module dwk_trk_seq_chk
     input logic                          ram_write,
     input logic        [LOOP_WORD_W-1:0] ram_word,
     input logic                          cordic_start,
-    input logic                          cordic_busy
+    input logic                          cordic_busy,
+    input logic        [LOOP_WORD_W-1:0] copy_last,
+    input logic                          cordic_done,
+    input logic                          div_start,
+    input logic        [            2:0] finished_run,
+    input logic                          runs_finished
 );
 
   localparam int UPDATE_LIMIT = 1000;
@@ -159,6 +164,23 @@ module dwk_trk_seq_chk
   ) + step_held)
   else $error("state %0d word %0d run %0d held for %0d cycles", state, word, run, stay + 1);
 
+  // Words and runs stay in the ranges of their steps
+  logic step_legal;
+
+  always_comb begin
+    case (state)
+      5'd2:               step_legal = word <= copy_last && copy_last <= W_LAST_STATE;
+      5'd9, 5'd10, 5'd11: step_legal = run <= RUN_VERY_LATE;
+      5'd16:              step_legal = word >= W_PLL1 && word <= W_LAST_STATE;
+      5'd22:              step_legal = word >= W_CF_LO && word <= W_LAST_STATE;
+      default:            step_legal = state <= 5'd22;
+    endcase
+  end
+
+  a_step_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> step_legal)
+  else $error("state %0d with word %0d and run %0d out of range", state, word, run);
+
   a_step_budget :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> 32'(service_cycles) <= budget_limit)
   else $error("update at %0d cycles in state %0d word %0d", service_cycles, state, word);
@@ -246,5 +268,71 @@ module dwk_trk_seq_chk
   a_cordic_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cordic_start |-> !cordic_busy)
   else $error("CORDIC started while busy");
+
+  // ===========================================================================
+  // Waits on the engines
+  // ===========================================================================
+  // The cycles left of each engine follow the timing that the path checker
+  // ties to its busy flag. A CORDIC run starts only in RUN, so the reads of
+  // the next pair find it at most 83 cycles from its end, the divider is idle
+  // or counting down when the torn check begins, and after the last start
+  // the runs end with a done that sets runs_finished before the jump. Held
+  // grants add to every bound, as for the step limits.
+  localparam int CORDIC_CYCLES = 83;
+  localparam int DIV_CYCLES = 85;
+
+  int unsigned cordic_left;
+  int unsigned div_left;
+  int unsigned wait_stay;
+  logic engine_waits;
+  logic last_run_ending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cordic_left <= 0;
+      div_left    <= 0;
+    end else begin
+      if (cordic_start) begin
+        cordic_left <= CORDIC_CYCLES;
+      end else if (cordic_left != 0) begin
+        cordic_left <= cordic_left - 1;
+      end
+      if (div_start) begin
+        div_left <= DIV_CYCLES;
+      end else if (div_left != 0) begin
+        div_left <= div_left - 1;
+      end
+    end
+  end
+
+  assign wait_stay = stay > step_held ? stay - step_held : 0;
+
+  always_comb begin
+    case (state)
+      5'd9:    engine_waits = wait_stay + cordic_left <= 83;
+      5'd10:   engine_waits = wait_stay + cordic_left <= 82;
+      5'd11:   engine_waits = wait_stay + cordic_left <= 81 || cordic_left == 0 && wait_stay <= 82;
+      5'd15:   engine_waits = wait_stay + div_left <= 86 || div_left == 0 && wait_stay <= 87;
+      5'd20:   engine_waits = wait_stay + cordic_left <= 85 || cordic_left == 0 && wait_stay <= 96;
+      default: engine_waits = 1'b1;
+    endcase
+  end
+
+  assign last_run_ending = finished_run == RUN_VERY_LATE &&
+      (cordic_left != 0 || cordic_done || runs_finished);
+
+  a_engine_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> engine_waits)
+  else $error("state %0d waited %0d cycles with CORDIC %0d and divider %0d left", state, stay,
+              cordic_left, div_left);
+
+  a_last_run_ending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && state >= 5'd12 && state <= 5'd20 |-> last_run_ending)
+  else $error("state %0d after the last run without the runs ending", state);
+
+  a_pending_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) port_pending == rd_valid)
+  else $error("dump read pending %b with read data %b", port_pending, rd_valid);
 
 endmodule
