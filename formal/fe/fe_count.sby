@@ -1,3 +1,10 @@
+# ==============================================================================
+# fe_count.sby : 64-bit sample count and tick phase
+# ==============================================================================
+#
+# prove   k-induction of depth 6: the count steps once a tick from zero and
+#         wraps, and the tick falls on phase zero
+
 [options]
 mode prove
 depth 6

@@ -1,3 +1,12 @@
+# ==============================================================================
+# queue.sby : loop request order and wait
+# ==============================================================================
+#
+# prove   k-induction of depth 4 at three channels of two bands: requests
+#         leave in arrival order and each waits behind every other slot at
+#         most once
+# small   the same at three channels of one band
+
 [tasks]
 prove
 small
