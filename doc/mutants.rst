@@ -95,7 +95,7 @@ operator, and left the table. The script was corrected and M50 drawn.
      - control
      - ``slew_down <= 1'b0;``
      - ``slew_down <= 1'b1;``
-     - waived
+     - proof ``M05.eqy``
    * - M08
      - code
      - control
@@ -333,7 +333,7 @@ compared as the register unit takes it, that is, only with an acknowledge.
      - The scan counter wraps at the last channel, so the spare slots of the
        power-of-two operand arrays are never read.
    * - M05
-     - waiver
+     - proof ``formal/mutants/M05.eqy``
      - The direction only acts through the step, and the step and the
        remainder stay zero until the first start or slot take, both of which
        set the direction. A retarding zero step adds the complement of zero
@@ -342,7 +342,9 @@ compared as the register unit takes it, that is, only with an acknowledge.
        equivalence proof outside CI until the proofs joined ``make mutants``.
        That proof ran for over 20 minutes without an answer, because the
        halves of the code sum are compared through inputs that change between
-       the sum and its use, so the row is waived.
+       the sum and its use, and the row was waived. The present proof matches
+       no internal net, only the ports, so one PDR run over the whole channel
+       finds the invariant that ties the two directions to a zero step.
    * - M08
      - proof ``formal/mutants/M08.eqy``
      - The changed bit lies above bit 2 of the sum, the only bit that is kept,
