@@ -309,7 +309,8 @@ assertions that repeat them are listed below.
      - Code SRAM grants in priority order, the locked scrub pair, array
        writes
      - k-induction of depth 6
-     - ``dwk_code_sram_chk``
+     - ``dwk_code_sram_chk`` (the wait lemmas as ``a_host_wait_count``,
+       ``a_rotate_mask``, ``a_wait_locked`` and ``a_wait_position``)
    * - ``fe/fe_count``
      - The 64-bit sample count steps once a tick and wraps
      - k-induction of depth 6
@@ -317,16 +318,18 @@ assertions that repeat them are listed below.
    * - ``corr/acc_limit``
      - No accumulator overflow over 20 ms at full scale
      - k-induction of depth 2
-     - ``dwk_corr_acc_chk``
+     - ``dwk_corr_acc_chk`` (the carrier entry as ``a_carrier_*``)
    * - ``corr/latch_atomic``
      - One capture strobe latches every channel
      - k-induction of depth 3
-     - ``dwk_corr_chk`` (``a_latch_*``)
+     - ``dwk_corr_chk`` (``a_latch_*``), ``dwk_corr_chan_chk``
+       (``a_capture_*``)
    * - ``trk/queue``
      - Loop requests leave in arrival order, each at most behind every
        other channel
      - k-induction of depth 4
-     - ``dwk_trk_chk`` (``a_pop_*``, ``a_wait_bound``)
+     - ``dwk_trk_chk`` (``a_pop_*``, ``a_wait_bound``),
+       ``dwk_trk_queue_chk``
    * - ``trk/latency``
      - CORDIC busy 83 cycles and divider 85 after a start, done in the next
        cycle, a product seven cycles after it enters
@@ -338,8 +341,9 @@ assertions that repeat them are listed below.
        cycles per channel of its arrival, from any reachable state, at two
        channels of one band
      - k-induction of depth 16
-     - ``dwk_trk_chk`` (``a_served_time``), ``dwk_trk_seq_chk``
-       (``a_step_stay``, ``a_step_budget``)
+     - ``dwk_trk_chk`` (``a_served_time``), ``dwk_trk_queue_chk``,
+       ``dwk_trk_seq_chk`` (``a_step_*``, ``a_engine_wait``,
+       ``a_last_run_ending``, ``a_pending_valid``)
 
 The service proof runs the queue, the sequence and the loop datapath of
 ``dwk_trk`` as they are, with the CORDIC, divider and multiplier replaced by
@@ -358,14 +362,115 @@ most 23 services (``queue``), which keeps it well within the specification's
 shortest integration of 46,000 cycles, but that step from two channels to 24
 is not proved.
 
-Three groups of lemmas have no assertion of their own. The order lemmas of
-``queue`` over the age matrix (transitive order, order matching arrival, one
-head) are checked in simulation through a model of arrival times
-(``a_pop_oldest``). The per-channel capture lemmas of ``latch_atomic``
-(``dwk_corr_chan_latch_props``) have no counterpart in
-``dwk_corr_chan_chk``. The engine-wait lemmas of ``service`` follow from the
-latency assertions and ``a_step_stay``.
+Every lemma of a proof has an assertion of its own, but for some of
+``service``. The lemmas that follow one watched request at two channels (its
+cycles since arrival against the services ended and the idle cycles, at most
+one service of the other channel ahead of it, and the queue never idle while
+it waits) and the channel range of 0 or 1 have none. ``a_wait_ahead``,
+``a_served_time`` and ``a_service_bound`` state the bounds that they carry at
+every channel count. Two more, that a channel in service has no queued
+request and that the watched request is not served while it waits, hold only
+under the proof's assumption that no channel raises a request while it is
+queued or served, which the overrun cases of the unit testbench break on
+purpose. The engine counts of ``service`` stay within 83 and 85 cycles by
+the construction of the checker's own model, which the latency assertions
+tie to the engines' busy flags.
 
+``dwk_trk_queue_chk`` checks the order over the age matrix of the queue
+itself (``a_order_*``, ``a_head_*``, ``a_wait_ahead``), beside the arrival
+time model of ``dwk_trk_chk``. The order of the queued slots is transitive
+exactly when no two of them have the same number of queued slots ahead,
+because every pair is ordered one way, so the assertion compares the counts
+and costs SLOTS squared steps instead of SLOTS cubed.
+
+Every assertion that repeats a lemma was seen to fail on a copy of the RTL
+with a one-line fault, run against the unit test named below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Assertions
+     - Fault
+     - Test
+   * - ``a_order_transitive``
+     - An order bit is written only when the lower slot enters
+     - ``trk_s``
+   * - ``a_order_arrival``
+     - A new entry goes ahead of the queued ones
+     - ``trk_s``
+   * - ``a_head_oldest``, ``a_head_single``
+     - Every queued slot is taken as the oldest
+     - ``trk_s``
+   * - ``a_head_queued``
+     - The oldest is chosen among slots that are not queued
+     - ``trk_s``
+   * - ``a_pop_head_queued``
+     - The head is valid with an empty queue
+     - ``trk_s``
+   * - ``a_queued_model``, ``a_wait_ahead``
+     - A pop leaves its entry queued
+     - ``trk_s``
+   * - ``a_pop_dump``
+     - The head's dump flag is read from the commit flags
+     - ``trk_s``
+   * - ``a_step_legal``
+     - The loaded words run down to word 0
+     - ``trk_s``
+   * - ``a_engine_wait``
+     - The CORDIC start also waits for the divider
+     - ``trk_s``
+   * - ``a_last_run_ending``
+     - ``runs_finished`` is never set
+     - ``trk_s``
+   * - ``a_pending_valid``
+     - A dump read stays pending after its data
+     - ``trk_s``
+   * - ``a_capture_reset``
+     - Reset sets the latched phase to ones
+     - ``corr_small``
+   * - ``a_capture_take``
+     - The latched code fraction is inverted
+     - ``corr_small``
+   * - ``a_capture_hold``
+     - The latch registers load in every cycle
+     - ``corr_small``
+   * - ``a_capture_pad``
+     - The status padding is latched as 01
+     - ``corr_small``
+   * - ``a_carrier_amplitude``
+     - Carrier table entry 0 is 400
+     - ``corr_small``
+   * - ``a_carrier_sum``
+     - Carrier table entry 128 is 281
+     - ``corr_small``
+   * - ``a_product_one_step``
+     - Every step forms a product at once
+     - ``corr_small``
+   * - ``a_product_wiped``
+     - The wipe-off load is tied low
+     - ``corr_small``
+   * - ``a_current_source``
+     - Every step reads the accumulator of step 0
+     - ``corr_small``
+   * - ``a_reference_index_plus``
+     - The next index reloads to 2
+     - ``code_gen``
+   * - ``a_writeback_address``
+     - The write-back takes the scrub address
+     - ``code_sram``
+   * - ``a_rotate_mask``
+     - Bit 0 of the next round robin mask is inverted
+     - ``code_sram``
+   * - ``a_wait_locked``
+     - A window or write-back write also locks the arbiter
+     - ``code_sram``
+   * - ``a_wait_position``
+     - The window read is never picked from the masked search
+     - ``code_sram_wait``
+   * - ``a_host_wait_count``
+     - The arbiter closes while a scrub request waits
+     - ``code_sram_wait``
 The checker assertions count every cycle that a grant is held back beyond
 what the proof allows, because the unit testbench holds grants back longer
 than the band does. ``dwk_trk_chk`` asserts the proved bound per request on
