@@ -115,6 +115,7 @@ module dwk_nco_chan
   logic                          slot_take;
   logic                          slot_free;
   logic                          slot_ready;
+  logic        [            1:0] slot_age;
   logic        [     LEFT_W-1:0] slew_left_next;
   logic                          left_zero;
   logic        [     STEP_W-1:0] step_slot;
@@ -237,11 +238,25 @@ module dwk_nco_chan
   // Slew slot
   // ===========================================================================
 
-  // A start clears the slot before a write of the same cycle is taken.
-  // Software writes come first because the register unit has already checked
-  // the slot and answered OKAY.
+  // A start clears the slot before a write of the same cycle is taken. The
+  // band refuses a software slew in the cycle of a loop slew to the same
+  // channel, so at the top level the two never meet here.
   assign slot_take = boundary && slot_ready;
   assign slot_free = !slew_pending || start;
+
+  // A command is taken at a boundary only once it was in the slot in the
+  // cycle before the tick. A software write completes a cycle after it
+  // lands here, so one completed in the tick cycle or later waits for the
+  // next boundary.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_age <= '0;
+    end else if (start || slot_take) begin
+      slot_age <= '0;
+    end else begin
+      slot_age <= {slot_age[0], slew_pending};
+    end
+  end
 
   // The magnitude is stored with the command, so the take is shallow
   always_ff @(posedge clk) begin
@@ -277,7 +292,7 @@ module dwk_nco_chan
   // The limits with and without a boundary are registered side by side, and
   // the boundary is registered beside them and picks one after the edge, so
   // the late boundary from the correlator ends at a single register.
-  assign slot_ready = left_zero && slew_pending;
+  assign slot_ready = left_zero && slew_pending && slot_age[1];
   assign boundary_down = slot_ready ? slew_command[SLEW_W-1] : slew_down;
   assign step_hold = step_limit(slew_left, down_copy[0], active_rate);
   assign step_slot = step_limit({slot_magnitude, 24'd0}, slew_command[SLEW_W-1], taken_rate_word);

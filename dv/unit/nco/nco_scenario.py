@@ -155,12 +155,7 @@ class Scenario:
                 elif channel.live:
                     self.advance(channel)
 
-            # Slot writes of the previous sample are issued in this tick cycle,
-            # after a start has cleared the slot
-            for command in self.commands.get(sample - 1, []):
-                self.slot_write(sample - 1, command)
-
-            # Boundaries, then running updates, arms and writes
+            # Boundaries, which take only a slot filled before this tick
             for command in commands:
                 channel = self.channels[command[1]]
                 if command[0] == "boundary":
@@ -168,6 +163,13 @@ class Scenario:
                     if channel.left == 0 and channel.slot is not None:
                         channel.left = channel.slot << SLOT_SHIFT
                         channel.slot = None
+
+            # Slot writes of the previous sample are issued in this tick cycle,
+            # after a start has cleared the slot
+            for command in self.commands.get(sample - 1, []):
+                self.slot_write(sample - 1, command)
+
+            # Running updates, arms and writes
             for command in commands:
                 channel = self.channels[command[1]]
                 kind = command[0]

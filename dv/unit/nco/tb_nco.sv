@@ -18,6 +18,8 @@ module tb_nco;
 
   // Writes at least this many cycles before a boundary tick are taken there
   localparam int WRITE_MARGIN = 32;
+  // Cycles from a slot write to the first boundary that can take it
+  localparam int SLOT_SETTLE = 3;
   localparam int HISTORY = 64;
   localparam int ARM_CYCLES = 48;
 
@@ -129,6 +131,7 @@ module tb_nco;
   logic signed [      31:0] model_ovr_code         [NUM_CHANNELS];
   logic        [SLEW_W-1:0] model_command          [NUM_CHANNELS];
   logic                     model_slot_full        [NUM_CHANNELS];
+  int unsigned              model_slot_cycle       [NUM_CHANNELS];
   longint                   model_left             [NUM_CHANNELS];
   logic                     model_live             [NUM_CHANNELS];
   logic        [      31:0] model_theta            [NUM_CHANNELS];
@@ -217,6 +220,7 @@ module tb_nco;
       model_ovr_code[channel]     = '0;
       model_command[channel]      = '0;
       model_slot_full[channel]    = 1'b0;
+      model_slot_cycle[channel]   = 0;
       model_left[channel]         = 0;
       model_live[channel]         = 1'b0;
       model_theta[channel]        = '0;
@@ -299,10 +303,12 @@ module tb_nco;
         model_advance(channel);
       end
 
-      // Boundary: the active set is checked against the history next cycle
+      // Boundary: the active set is checked against the history next cycle.
+      // A command written in the tick cycle or the one before it waits.
       if (chan.boundary[channel]) begin
         boundary_tick[channel] = last_tick;
-        if (model_left[channel] == 0 && model_slot_full[channel]) begin
+        if (model_left[channel] == 0 && model_slot_full[channel]
+            && cycle >= model_slot_cycle[channel] + SLOT_SETTLE) begin
           model_left[channel] = longint'(signed'(model_command[channel])) <<< 24;
           model_slot_full[channel] = 1'b0;
           count_moves++;
@@ -311,12 +317,14 @@ module tb_nco;
 
       // Writes
       if (chan.slew_wr[channel] && slot_free) begin
-        model_command[channel]   = chan.reg_wdata[SLEW_W-1:0];
-        model_slot_full[channel] = 1'b1;
+        model_command[channel]    = chan.reg_wdata[SLEW_W-1:0];
+        model_slot_full[channel]  = 1'b1;
+        model_slot_cycle[channel] = cycle;
       end else if (loop_write && loops.wr_slew_en) begin
         if (slot_free) begin
-          model_command[channel]   = loops.wr_slew;
-          model_slot_full[channel] = 1'b1;
+          model_command[channel]    = loops.wr_slew;
+          model_slot_full[channel]  = 1'b1;
+          model_slot_cycle[channel] = cycle;
         end else begin
           count_refused++;
         end
