@@ -380,6 +380,7 @@ module dwk_corr
   logic [SLEW_W-1:0] slew_magnitude;
   logic [CHIP_W-1:0] slew_length;
   logic slew_pending;
+  logic loop_slew;
   logic slew_accept;
   logic write_override;
   logic write_slew;
@@ -433,10 +434,14 @@ module dwk_corr
     assign strobe_mask[8*byte_index+:8] = {8{regs.strb[byte_index]}};
   end
 
-  // A slew is at most half a period of the reference code
+  // A slew is at most half a period of the reference code. A loop slew to
+  // the same channel in the write's cycle already holds the slot, because the
+  // write only completes in the next cycle.
   assign slew_value = regs.wdata[SLEW_W-1:0];
   assign slew_magnitude = slew_value[SLEW_W-1] ? -slew_value : slew_value;
-  assign slew_accept = regs.strb == 4'hF && !slew_pending
+  assign loop_slew = loops.wr_req[BAND] && loops.wr_slew_en
+                   && WINDOW_CHANNEL_W'(loops.wr_channel) == window_channel;
+  assign slew_accept = regs.strb == 4'hF && !slew_pending && !loop_slew
                      && slew_magnitude <= SLEW_W'({slew_length, 7'b0});
 
   // Writes

@@ -37,7 +37,7 @@ interface dwk_loop_if #(
 
   modport corr(
       output req_dump, req_commit, rd_gnt, rd_valid, rd_data,
-      input rd_req, rd_channel, rd_word, carrier_lock, code_lock
+      input rd_req, rd_channel, rd_word, wr_req, wr_channel, wr_slew_en, carrier_lock, code_lock
   );
   modport nco(
       output wr_gnt,

@@ -1421,6 +1421,11 @@ module tb_corr;
       end
     end
 
+    // Loop slews of other bands only, which the band must ignore
+    loops.wr_req <= NUM_BANDS'($urandom) & ~(NUM_BANDS'(1) << BAND);
+    loops.wr_channel <= CHANNEL_W'($urandom);
+    loops.wr_slew_en <= 1'($urandom_range(1));
+
     // Latch reads once a latch has landed
     if (latch_previous) begin
       latch_reads_left = NUM_CHANNELS * LATCH_WORDS;
@@ -1750,6 +1755,9 @@ module tb_corr;
     commit.req = '0;
     regs.req = '0;
     loops.rd_req = '0;
+    loops.wr_req = '0;
+    loops.wr_channel = '0;
+    loops.wr_slew_en = 1'b0;
     latch.epoch = 1'b0;
     latch.rd_req = 1'b0;
     void'($value$plusargs("cycles=%d", random_cycles));
