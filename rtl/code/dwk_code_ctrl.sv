@@ -65,6 +65,20 @@ module dwk_code_ctrl
   logic                  scrub_write;
   logic                  clear_write;
 
+  // Accesses arrive the cycle after their APB setup cycle, so they take READY
+  // one cycle late. A CODE_STATUS read then shows the value of its setup
+  // cycle and agrees with the commit check, which takes READY undelayed in
+  // the cycle after a COMMIT write completes.
+  logic setup_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_ready <= 1'b0;
+    end else begin
+      setup_ready <= ready;
+    end
+  end
+
   assign req = code_regs.req[BAND];
   assign window = code_regs.addr[WINDOW_BIT];
   assign high = code_regs.addr[HIGH_BIT];
@@ -73,7 +87,7 @@ module dwk_code_ctrl
 
   // A window read, or a write of the high half, goes to the array. Writes of
   // the low half, registers and refused accesses answer in the next cycle.
-  assign sram_access = req && window && ready && (!code_regs.write || high && full_strobe);
+  assign sram_access = req && window && setup_ready && (!code_regs.write || high && full_strobe);
   assign immediate = req && !ack && !served && !sram_access;
 
   assign host_req = sram_access && !ack && !served;
@@ -82,7 +96,7 @@ module dwk_code_ctrl
   assign host_wdata = {code_regs.wdata, held_low};
 
   // Window writes of the low half
-  assign low_write = immediate && window && ready && code_regs.write && !high && full_strobe;
+  assign low_write = immediate && window && setup_ready && code_regs.write && !high && full_strobe;
   assign scrub_write = immediate && !window && code_regs.write && offset == CODE_SCRUB;
   assign clear_write = immediate && !window && code_regs.write && offset == CODE_CLEAR
                     && code_regs.strb[0];
@@ -184,7 +198,7 @@ module dwk_code_ctrl
       local_err = 1'b1;
     end else begin
       case (offset)
-        CODE_STATUS:          local_rdata = APB_DATA_W'(ready);
+        CODE_STATUS:          local_rdata = APB_DATA_W'(setup_ready);
         CODE_SCRUB:           local_rdata = APB_DATA_W'(scrub_interval);
         CODE_SCRUB_ADDR:      local_rdata = APB_DATA_W'(scrub_addr);
         CODE_ECC_SINGLE:      local_rdata = APB_DATA_W'(single_count);
