@@ -553,7 +553,8 @@ counter reaches ``JUMP_COUNT``, and the dump shows no slew in progress
 (``SLEW`` flag clear), the loops command a slew of half a BOC(1,1) subcarrier
 period towards the stronger side: -0.5 chip (-128) when the VE counter is the
 larger or equal one, +0.5 chip (+128) otherwise. Both counters then clear and
-the jump count increments. While the dump shows a slew in progress the
+the jump count increments, also when the slew slot refuses the command
+because a software slew already holds it. While the dump shows a slew in progress the
 counters keep their values and no jump is made.
 
 6.8 Update Order and Budget

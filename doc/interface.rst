@@ -123,11 +123,14 @@ Acquisition job running or queued           Dropped with no result and no
                                             ACQ_DONE. Both queues are empty and
                                             SNAP_VALID is clear, so a REUSE job
                                             captures a new snapshot
-Code SRAM clear                             Started again from word 0. READY rises
-                                            4,096 cycles after the last rise of
-                                            ``rst_n``, and until then a start of
-                                            a memory code is refused with
-                                            NOT_READY
+Code SRAM clear                             Started again from word 0. With edge
+                                            ``r`` the first edge at which ``rst_n``
+                                            is sampled high, READY is set from
+                                            cycle ``r + 4,095``, 4,096 cycles
+                                            after ``rst_n`` rises. A CODE_STATUS
+                                            read set up in that cycle is the first
+                                            to show it. Until then a start of a
+                                            memory code is refused with NOT_READY
 APB setup at the first edge with            Served normally. A forwarded register
 ``rst_n`` high                              reads its reset value, and a code SRAM
                                             window access gets PSLVERR until READY
@@ -690,9 +693,9 @@ SECDED check bits per word (Section 2.4 of the datapath specification) and
 served by that band's ``dwk_code``. Chip ``i`` of a memory code with base word
 ``B`` is bit ``i mod 64`` of word ``B + (i div 64)``, and a chip bit of 1 has
 the same meaning as a generator output bit of 1. After reset each code SRAM is
-cleared to zero with valid check bits. CODE_STATUS.READY is low until 4,096
-cycles after ``rst_n`` rises, and until then every access to the band's code
-SRAM window gets PSLVERR and has no effect. The control registers are served
+cleared to zero with valid check bits. CODE_STATUS.READY is low until cycle
+``r + 4,095`` (Section 2.4), and every access to the band's code SRAM window
+set up before that cycle gets PSLVERR and has no effect. The control registers are served
 during the clear. The control registers of band ``b`` are at
 0x04000 + 0x100 * ``b`` and listed below. Other offsets of the block are
 unmapped.
@@ -779,13 +782,13 @@ The outcome where requests meet on one address or resource is listed below.
    * - Meeting
      - Outcome
    * - COMMIT against a boundary of a running channel
-     - A commit completed on APB at least 8 cycles before the tick of a boundary sample is applied at that boundary. One completed after the tick is applied at the next. In between the order is free.
+     - A commit completed on APB at least 8 cycles before the tick of a boundary sample is applied at that boundary. One completed in the tick cycle or after it is applied at the next. In between the order is free.
    * - Override or pending-word write against a boundary
-     - A write completed at least 32 cycles before the tick of the boundary sample is taken at that boundary, one completed after the tick at the next, in between either. The set is always taken whole.
+     - A write completed at least 32 cycles before the tick of the boundary sample is taken at that boundary, one completed in the tick cycle or after it at the next, in between either. The set is always taken whole. This holds for OVR_CARRIER, OVR_CODE and SLEW alike.
    * - APB against the loops on the dump read port
      - APB first. The loops detect a torn read by the sequence number.
    * - Software slew against a bump-jump
-     - The first write into the pending slot wins. The other is refused (PSLVERR for software, no jump for the loops).
+     - The first write into the pending slot wins, and the loops win a tie. A SLEW write completed in cycle ``c`` is refused exactly when a SLEW read set up in cycle ``c - 1`` shows the loops' command pending. The software write gets PSLVERR. A refused jump makes no slew, but it still clears the bump-jump counters and counts in the jump count of LOOP_STATUS.
    * - Commit against the start sample of its ARMED channel
      - The commit is applied at once or at the first boundary, and the order is free.
    * - Update commit against the start of an ARMED channel
@@ -796,8 +799,10 @@ The outcome where requests meet on one address or resource is listed below.
      - The channel is latched in RUN with its initial phases.
    * - Epoch latch on a stop boundary
      - The channel is latched IDLE.
+   * - Epoch latch against override words taken at the same boundary
+     - The latch holds the phases and cycle count of the epoch sample, which the words taken at that boundary do not change. They first move the sample after it.
    * - Start commit of a memory code against the rise of READY
-     - The commit check takes READY in the cycle after the COMMIT write completes. A write completed in the cycle before READY rises, or later, passes it, and an earlier one ends with NOT_READY.
+     - The commit check takes READY in the cycle after the COMMIT write completes. READY is set from cycle ``r + 4,095`` (Section 2.4), so a write completed in cycle ``r + 4,094`` or later passes it, and an earlier one ends with NOT_READY. The first CODE_STATUS read that shows READY is set up in cycle ``r + 4,095``.
    * - Two commits in one band
      - The second gets PSLVERR.
    * - IRQ or W1C bit cleared against its event
@@ -813,7 +818,7 @@ The outcome where requests meet on one address or resource is listed below.
    * - Scrub read against a generator read of the same word
      - The generator is served first. Both get the corrected data.
    * - ABORT against the end of the running job
-     - Exactly one result is written, the job's own or an ABORTED one, and the order is free.
+     - Exactly one result is written, the job's own or an ABORTED one. An ACQ_CMD write acts in the cycle before the one in which it completes. With ACQ_DONE enabled, let ``irq`` rise in cycle ``I`` for the job's own result when no ABORT comes. An ABORT completed in cycle ``I - 3`` or earlier ends the job ABORTED, and a later one leaves its own result.
    * - ACQ_CMD bits in one write
      - ABORT, then PUSH, then POP.
    * - Histogram register write against a window end

@@ -221,42 +221,56 @@ The outcome checked in every case is the one the specification states.
        8, 7 and 0 cycles before and 1 cycle after the tick of the first
        boundary, which the testbench computes from the start sample and the
        code rate. At 8 before the commit is applied there, with LAST or the
-       new K in the dumps, and at 1 after it is applied at the next boundary
+       new K in the dumps, and in the tick cycle or after it at the next
+       boundary
    * - Override write against a boundary
      - ``top_override_window`` (OVR_CARRIER, aiding on) and
        ``top_code_window`` (OVR_CODE), both loops open. Writes complete 32
        and 31 cycles before and 0 and 1 cycle after the tick. DUMP_CARRIER or
        DUMP_CODE show the boundary that took the word, and CARRIER and
        CODE_RATE read after it match the set (Section 3.4 of the datapath
-       specification)
+       specification). A write completed in the tick cycle goes to the next
+       boundary
    * - Slew write against a boundary
-     - ``top_slew_window`` (known issue). A 20-chip slew completes at the same
-       four cycles. The SLEW register and the sample of the next boundary show
-       where it was moved. A slew completed 1 cycle after the tick is moved at
-       that boundary, not the next
+     - ``top_slew_window``. A 20-chip slew completes at the same four
+       cycles. The SLEW register and the sample of the next boundary show
+       where it was moved. A slew completed in the tick cycle or after it is
+       moved at the next boundary
    * - Memory-code start against the rise of READY
-     - ``top_ready_start`` (known issue). The rise is measured from
-       CODE_STATUS reads set up on every cycle around it, one reset each, and
-       starts complete 3 cycles before to 1 cycle after it. A start completed
-       in the cycle before the rise ends with NOT_READY
+     - ``top_ready_start``. The rise is measured from CODE_STATUS reads set
+       up on every cycle around it, one reset each, and must be cycle 4,095
+       after the first edge with ``rst_n`` high. Starts complete 3 cycles
+       before to 1 cycle after it. A start completed in the cycle before the
+       rise or later is applied, and an earlier one ends with NOT_READY
    * - DUMP_READY and LOCK_LOSS cleared against their event
      - ``top_dump_clear``. The setting cycle is measured from reads set up on
        even and on odd cycles after the tick, and W1C writes complete 2 cycles
        before to 1 cycle after it. A clear in the cycle before or earlier
        leaves the bit and its summary in IRQ_STATUS set
    * - Software slew against a bump-jump
-     - ``top_slew_jump`` (known issue). Jump count 1 on a noise input. The
-       cycle in which SLEW first reads the jump pending is measured, and
-       after a reset each the same run gets a software slew completed 40 and
-       3 to 0 cycles before and 1 to 3 and 40 cycles after it. Exactly one
-       command stays pending and the write gets PSLVERR when the jump won. A
-       write completed in the cycle in which the jump already reads pending is
-       accepted and replaces it
+     - ``top_slew_jump``. Jump count 1 on a noise input. The setup cycle of
+       the first SLEW read that shows the jump pending is pinned with one read
+       per reset, and after a reset each the same run gets a software slew
+       completed 40 and 3 to 0 cycles before and 1 to 3 and 40 cycles after
+       the first polled read that showed it. Exactly one command stays
+       pending, the write gets PSLVERR exactly when a read set up in the
+       cycle before it completed shows the jump, and the jump count is 1
+       whichever won
    * - ABORT against the end of the running acquisition job
      - ``top_acq_abort_end``. Jobs on the held snapshot, aborted 400 and 6 to
        0 cycles before and 1, 2 and 40 cycles after the first ACQ_STATUS read
        that shows the result of an unaborted run. Every job leaves exactly one
-       result with its tag, ABORTED or its own, ACQ_DONE and the snapshot
+       result with its tag, ABORTED or its own, ACQ_DONE and the snapshot.
+       With ACQ_DONE enabled, the result is ABORTED exactly when the ABORT
+       completed three cycles before the rise of ``irq`` of an unaborted run
+       or earlier
+   * - Epoch latch against override words taken at the same boundary
+     - ``top_epoch_override``. Both loops open, OVR_CARRIER and OVR_CODE
+       written 2,000 cycles before the tick of the first boundary, and an
+       epoch on that boundary sample, after a reset each with and without the
+       writes, and on the sample after it. The record of channel 0 is the
+       same in both runs at the boundary, and at the next sample its carrier
+       phase and code fraction have moved by the new words
    * - CODE_CLEAR against an ECC error
      - ``top_clear_ecc``. The scrub read of a word with one flipped bit is
        met by a clear completing on every cycle from 3 before the last read

@@ -125,11 +125,19 @@ module tb_collide;
     return mixed[23:16] ^ mixed[31:24];
   endfunction
 
+  // Cycle in which irq last rose
+  logic irq_before = 1'b0;
+  longint unsigned irq_rise = 0;
+
   always @(posedge clk) begin
     edges = edges + 1;
     if (edges >= max_cycles) begin
       $fatal(1, "watchdog: %0d cycles", edges);
     end
+    if (irq === 1'b1 && irq_before !== 1'b1) begin
+      irq_rise = edges - 1;
+    end
+    irq_before = irq;
     if (strobes_on && edges + 1 >= first_tick && (edges + 1 - first_tick) % 3 == 0) begin
       automatic longint unsigned sample = (edges + 1 - first_tick) / 3;
       automatic logic [7:0] codes = noise_on ? noise(sample) : 8'h00;
@@ -418,7 +426,7 @@ module tb_collide;
   endtask
 
   function automatic string side(longint offset, int window_length);
-    return offset <= -window_length ? "this boundary" : offset > 0 ? "next boundary" : "either";
+    return offset <= -window_length ? "this boundary" : offset >= 0 ? "next boundary" : "either";
   endfunction
 
   // ===========================================================================
@@ -426,8 +434,8 @@ module tb_collide;
   // ===========================================================================
 
   // A stop or an update (K from 1 to 2) completing offset cycles from the tick
-  // of the first boundary. At -8 or earlier it is applied there, after the tick
-  // at the next boundary.
+  // of the first boundary. At -8 or earlier it is applied there, in the tick
+  // cycle or after it at the next boundary.
   task automatic commit_point(input int mode, input longint offset);
     config_t setting = default_config();
     longint unsigned start;
@@ -490,7 +498,7 @@ module tb_collide;
                        boundary, status[20:16], second));
       end
     end
-    if ((offset <= -8 && !applied_first) || (offset > 0 && applied_first)) begin
+    if ((offset <= -8 && !applied_first) || (offset >= 0 && applied_first)) begin
       fail($sformatf("%s: applied at the %s boundary, expected the %s", what,
                      applied_first ? "first" : "second", side(offset, 8)));
     end
@@ -535,7 +543,8 @@ module tb_collide;
   int unsigned window_latency[logic [7:0]];
 
   // The write completes offset cycles from the tick of the first boundary. At
-  // -32 or earlier it is taken there, after the tick at the next boundary.
+  // -32 or earlier it is taken there, in the tick cycle or after it at the
+  // next boundary.
   task automatic override_point(input logic [7:0] register, input longint offset);
     config_t setting = default_config();
     longint unsigned start;
@@ -617,7 +626,7 @@ module tb_collide;
         fail($sformatf("%s: dump words %08x %08x, neither set", what, carrier, code));
       end
     end
-    if ((offset <= -32 && !taken_first) || (offset > 0 && taken_first)) begin
+    if ((offset <= -32 && !taken_first) || (offset >= 0 && taken_first)) begin
       fail($sformatf("%s: taken at the %s boundary, expected the %s", what,
                      taken_first ? "first" : "second", side(offset, 32)));
     end
@@ -661,7 +670,9 @@ module tb_collide;
   // ===========================================================================
 
   // The cycle in which CODE_STATUS.READY first reads set, from reads whose
-  // setup cycle steps through the rise, one reset each
+  // setup cycle steps through the rise, one reset each. READY is set from
+  // cycle 4,095 after the first edge with rst_n high.
+  localparam longint unsigned READY_CYCLE = 4_095;
   longint unsigned ready_offset = 0;
 
   task automatic measure_ready();
@@ -675,6 +686,9 @@ module tb_collide;
       if (value[0]) begin
         ready_offset = offset;
         $display("CODE_STATUS.READY first reads set in cycle %0d after rst_n rose", offset);
+        if (offset != READY_CYCLE) begin
+          fail($sformatf("READY first reads set in cycle %0d, expected %0d", offset, READY_CYCLE));
+        end
         return;
       end
     end
@@ -858,12 +872,13 @@ module tb_collide;
     end
   endtask
 
-  // The loops' jump is found from SLEW reads after each boundary, then a
-  // software slew completes offset cycles from the setup of the first read that
-  // shows it pending. From there on the jump was first and the write is
-  // refused. Before the previous read, which showed the slot empty, the write
-  // was first. The jump count after a refused jump is not checked, because the
-  // specification does not say whether a refused jump counts.
+  // The loops' jump is found from SLEW reads after each boundary, and the
+  // setup cycle of the first read that shows it pending is then pinned with
+  // one read and one reset per cycle. A software slew completes offset cycles
+  // from the first polled read that showed it. A write completed in cycle c is
+  // refused exactly when a read set up in cycle c - 1 shows the jump, so the
+  // loops win a tie. A refused jump still counts, so the jump count is one
+  // either way.
   task automatic test_slew_jump();
     localparam int OFFSETS[9] = '{-40, -3, -2, -1, 0, 1, 2, 3, 40};
     longint unsigned boundaries[JUMP_SEARCH+1];
@@ -871,6 +886,7 @@ module tb_collide;
     int found = 0;
     longint unsigned jump_first = 0;
     longint unsigned last_clear = 0;
+    longint unsigned jump_exact = 0;
     logic [31:0] value;
     logic error;
     longint unsigned done;
@@ -898,6 +914,18 @@ module tb_collide;
     end
     $display("jump after boundary %0d, SLEW reads empty %0d and pending %0d cycles after its tick",
              found, last_clear, jump_first);
+    jump_exact = jump_first;
+    for (longint unsigned probe = last_clear + 1; probe < jump_first; probe++) begin
+      start_jumping(boundaries, latency);
+      wait_edge(tick_edge(boundaries[found]) + probe);
+      apb(1'b0, window(0, SLEW), '0, value, error, done);
+      if (value[24]) begin
+        jump_exact = probe;
+        break;
+      end
+    end
+    $display("SLEW first reads the jump pending in a read set up %0d cycles after the tick",
+             jump_exact);
 
     foreach (OFFSETS[index]) begin
       longint unsigned target;
@@ -914,17 +942,16 @@ module tb_collide;
       wait_edge(tick_edge(boundaries[found]) + 1_500);
       read(window(0, LOOP_STATUS), jumps);
       software_won = !error;
-      if (software_won ? value[23:0] != JUMP_SLEW[23:0]
-                       : ((value[23:0] != 24'd128 && value[23:0] != 24'hFF_FF80)
-                          || jumps[31:16] != 1)) begin
+      if ((software_won ? value[23:0] != JUMP_SLEW[23:0]
+                        : (value[23:0] != 24'd128 && value[23:0] != 24'hFF_FF80))
+          || jumps[31:16] != 1) begin
         fail($sformatf("%s: PSLVERR %b, pending %06x, jump count %0d", what, error,
                        value[23:0], jumps[31:16]));
       end
       if (!value[24]) begin
         fail($sformatf("%s: no slew pending", what));
       end
-      if ((actual < longint'(last_clear) - longint'(jump_first) && !software_won)
-          || (actual >= 0 && software_won)) begin
+      if (software_won != (actual <= longint'(jump_exact) - longint'(jump_first))) begin
         fail($sformatf("%s: the %s won", what, software_won ? "write" : "jump"));
       end
       points++;
@@ -982,11 +1009,16 @@ module tb_collide;
 
   // A job searching the held snapshot, aborted offset cycles from the setup
   // of the first ACQ_STATUS read that shows its result. Exactly one result.
+  // With ACQ_DONE enabled, an ABORT completed three cycles before the rise of
+  // irq for the job's own result, or earlier, gives an ABORTED result.
   task automatic test_acq_abort();
     localparam int OFFSETS[11] = '{-400, -6, -5, -4, -3, -2, -1, 0, 1, 2, 40};
+    localparam logic [19:0] IRQ_ENABLE = 20'h00024;
+    localparam logic [31:0] ACQ_DONE = 32'h1_0000;
     longint unsigned pushed;
     longint unsigned seen;
     longint unsigned span;
+    longint unsigned irq_span;
     int unsigned latency;
     logic [31:0] value;
     logic error;
@@ -1005,12 +1037,20 @@ module tb_collide;
     write(acq(ACQ_CMD), 32'h4);
 
     // Length of a job on the held snapshot, from its push
+    write(IRQ_STATUS, 32'h1F_FFFC);
+    write(IRQ_ENABLE, ACQ_DONE);
     push_job(2, 1'b1, pushed);
     wait_result(seen);
     span = seen - pushed;
+    step(10);
+    if (irq_rise < pushed) begin
+      fail("irq did not rise for the result of an unaborted job");
+    end
+    irq_span = irq_rise - pushed;
     write(acq(ACQ_CMD), 32'h4);
     measure_latency(acq(ACQ_JOB_TAG), 32'd2, latency);
     $display("a job on the held snapshot shows its result %0d cycles after its push", span);
+    $display("irq rises for its result %0d cycles after its push", irq_span);
 
     foreach (OFFSETS[index]) begin
       logic [15:0] tag = 16'(16 + index);
@@ -1034,15 +1074,18 @@ module tb_collide;
       if (!status[0] || status[31:16] != tag) begin
         fail($sformatf("%s: ACQ_RES_STATUS %08x", what, status));
       end
-      if ((OFFSETS[index] < -100 && !status[2]) || (OFFSETS[index] > 10 && status[2])) begin
-        fail($sformatf("%s: ABORTED %b", what, status[2]));
+      if ((OFFSETS[index] < -100 && !status[2]) || (OFFSETS[index] > 10 && status[2])
+          || status[2] != (done + 3 <= pushed + irq_span)) begin
+        fail($sformatf("%s: ABORTED %b, completed %0d cycles from the rise of irq", what,
+                       status[2], longint'(done) - longint'(pushed + irq_span)));
       end
       check(IRQ_STATUS, 32'h1_0000, 32'h1_0000, what);
       write(acq(ACQ_CMD), 32'h4);
       check(acq(ACQ_STATUS), 0, 32'h70, what);
       points++;
-      $display("%s (completed %0d cycles from it): %s", what,
-               longint'(done) - longint'(pushed + span), status[2] ? "ABORTED" : "own result");
+      $display("%s (completed %0d cycles from it, %0d from irq): %s", what,
+               longint'(done) - longint'(pushed + span),
+               longint'(done) - longint'(pushed + irq_span), status[2] ? "ABORTED" : "own result");
     end
   endtask
 
@@ -1122,6 +1165,114 @@ module tb_collide;
   endtask
 
   // ===========================================================================
+  // Epoch latch against override words taken at the same boundary
+  // ===========================================================================
+
+  localparam logic [19:0] EPOCH_LO     = 20'h01000;
+  localparam logic [19:0] EPOCH_HI     = 20'h01004;
+  localparam logic [19:0] EPOCH_PERIOD = 20'h01008;
+  localparam logic [19:0] EPOCH_CTRL   = 20'h0100C;
+  localparam logic [19:0] MEAS_DATA    = 20'h01020;
+  localparam logic [19:0] MEAS_LEVEL   = 20'h01024;
+  localparam int unsigned EPOCH_WORDS  = 3 + 5 * 12;
+
+  typedef struct packed {
+    logic [31:0] chip;
+    logic [31:0] fraction;
+    logic [31:0] cycles;
+    logic [31:0] phase;
+  } record_t;
+
+  // Channel 0 started with both loops open, and with an epoch at the first
+  // boundary plus after. With override set, new override words are written
+  // 2,000 cycles before the tick of that boundary, where they are taken.
+  task automatic epoch_point(input bit override, input longint unsigned after,
+                             output record_t record);
+    config_t setting = default_config();
+    longint unsigned start;
+    longint unsigned fraction = 0;
+    longint unsigned first;
+    longint unsigned boundary;
+    logic [31:0] status;
+    logic [31:0] carrier;
+    logic [31:0] code;
+    logic [31:0] value;
+    logic [31:0] words[EPOCH_WORDS];
+    string what = $sformatf("epoch %0d after the boundary, %s", after,
+                            override ? "override taken there" : "no override");
+
+    reset_block();
+    write(window(0, OVR_CARRIER), INIT_WORD);
+    write(window(0, OVR_CODE), 0);
+    start_channel(0, setting, start);
+    first = advance(start, LENGTH, code_rate(INIT_WORD, 0), 0, fraction);
+    write(EPOCH_LO, 32'(first + after));
+    write(EPOCH_HI, 32'((first + after) >> 32));
+    write(EPOCH_PERIOD, 0);
+    write(EPOCH_CTRL, 1);
+    if (override) begin
+      wait_edge(tick_edge(first) - 2_000);
+      write(window(0, OVR_CARRIER), NEW_CARRIER);
+      write(window(0, OVR_CODE), NEW_CODE);
+    end
+
+    // The dump shows which words became active at the boundary
+    wait_edge(tick_edge(first + after) + 400);
+    read_dump(0, status, boundary, carrier, code);
+    if (boundary != first || carrier != (override ? NEW_CARRIER : INIT_WORD)
+        || code != (override ? NEW_CODE : 0)) begin
+      fail($sformatf("%s: dump at %0d with words %08x %08x", what, boundary, carrier, code));
+    end
+    read(MEAS_LEVEL, value);
+    if (value[9:0] != EPOCH_WORDS) begin
+      fail($sformatf("%s: MEAS_LEVEL %0d, expected %0d", what, value[9:0], EPOCH_WORDS));
+      return;
+    end
+    foreach (words[index]) begin
+      read(MEAS_DATA, words[index]);
+    end
+    if (words[0][7:0] != 8'hE5 || words[1] != 32'(first + after)
+        || words[3][12:8] != 0 || words[3][5:4] != STATE_RUN) begin
+      fail($sformatf("%s: header %08x %08x, first record %08x", what, words[0], words[1],
+                     words[3]));
+    end
+    record.chip = words[4];
+    record.fraction = words[5];
+    record.cycles = words[6];
+    record.phase = words[7];
+    stop_channel(0);
+    points++;
+    $display("%s: chip %08x fraction %08x cycles %08x phase %08x", what, record.chip,
+             record.fraction, record.cycles, record.phase);
+  endtask
+
+  // The latch of the boundary sample is the same with or without the words
+  // taken there, and the next sample moves by the new words
+  task automatic test_epoch_override();
+    record_t plain;
+    record_t taken;
+    record_t next;
+    longint unsigned sum;
+    logic [31:0] rate = code_rate(NEW_CARRIER, NEW_CODE);
+    epoch_point(1'b0, 0, plain);
+    epoch_point(1'b1, 0, taken);
+    epoch_point(1'b1, 1, next);
+    if (taken != plain) begin
+      fail("the latch of the boundary sample changed with the words taken there");
+    end
+    if (next.phase != taken.phase + NEW_CARRIER) begin
+      fail($sformatf("phase %08x after the boundary, expected %08x", next.phase,
+                     taken.phase + NEW_CARRIER));
+    end
+    sum = longint'(taken.fraction) + longint'(rate);
+    if (next.fraction != 32'(sum) || next.chip[13:0] != 14'((taken.chip[13:0] + 14'(sum >> 32))
+                                                            % LENGTH)) begin
+      fail($sformatf("code %08x %08x after the boundary, expected fraction %08x from rate %08x",
+                     next.chip, next.fraction, 32'(sum), rate));
+    end
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1141,6 +1292,7 @@ module tb_collide;
       "slew_jump": test_slew_jump();
       "acq_abort": test_acq_abort();
       "clear_ecc": test_clear_ecc();
+      "epoch_override": test_epoch_override();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("%0d collision points, %0d cycles", points, edges);
