@@ -47,6 +47,9 @@ module dwk_corr_flat
     input logic                    rd_req,
     input logic [   CHANNEL_W-1:0] rd_channel,
     input logic [ DUMP_WORD_W-1:0] rd_word,
+    input logic                    wr_req,
+    input logic [   CHANNEL_W-1:0] wr_channel,
+    input logic                    wr_slew_en,
     input logic [NUM_CHANNELS-1:0] carrier_lock,
     input logic [NUM_CHANNELS-1:0] code_lock,
 
@@ -134,6 +137,9 @@ module dwk_corr_flat
   assign loops.rd_req[0]       = rd_req;
   assign loops.rd_channel      = rd_channel;
   assign loops.rd_word         = rd_word;
+  assign loops.wr_req[0]       = wr_req;
+  assign loops.wr_channel      = wr_channel;
+  assign loops.wr_slew_en      = wr_slew_en;
   assign loops.carrier_lock[0] = carrier_lock;
   assign loops.code_lock[0]    = code_lock;
 
