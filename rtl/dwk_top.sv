@@ -5,8 +5,9 @@
 module dwk_top
   import dwk_pkg::*;
 #(
-    parameter int NUM_BANDS    = 2,
-    parameter int NUM_CHANNELS = CHANNELS
+    parameter int NUM_BANDS       = 2,
+    parameter int NUM_CHANNELS    = CHANNELS,
+    parameter int NUM_CORRELATORS = ACQ_CORRELATORS
 ) (
     input logic clk,
     input logic rst_n,
@@ -139,7 +140,8 @@ module dwk_top
   // Acquisition
   // ===========================================================================
   dwk_acq #(
-      .NUM_BANDS(NUM_BANDS)
+      .NUM_BANDS      (NUM_BANDS),
+      .NUM_CORRELATORS(NUM_CORRELATORS)
   ) u_acq (
       .clk           (clk),
       .rst_n         (rst_n),

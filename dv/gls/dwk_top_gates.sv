@@ -7,8 +7,9 @@
 module dwk_top
   import dwk_pkg::*;
 #(
-    parameter int NUM_BANDS    = 1,
-    parameter int NUM_CHANNELS = 1
+    parameter int NUM_BANDS       = 1,
+    parameter int NUM_CHANNELS    = 1,
+    parameter int NUM_CORRELATORS = 16
 ) (
     input logic clk,
     input logic rst_n,

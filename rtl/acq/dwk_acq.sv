@@ -6,7 +6,8 @@ module dwk_acq
   import dwk_pkg::*;
   import dwk_acq_pkg::*;
 #(
-    parameter int NUM_BANDS = 2
+    parameter int NUM_BANDS       = 2,
+    parameter int NUM_CORRELATORS = ACQ_CORRELATORS
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -23,6 +24,12 @@ module dwk_acq
   localparam int LEVEL_W = 3;
   localparam logic [LEVEL_W-1:0] QUEUE_FULL = LEVEL_W'(4);
   localparam logic [CHIP_W-1:0] MEMORY_LENGTH_MAX = CHIP_W'(CODE_MEMORY_MAX);
+
+  if (NUM_CORRELATORS < GROUP_SIZE || NUM_CORRELATORS > ACQ_CORRELATORS ||
+      NUM_CORRELATORS % GROUP_SIZE != 0) begin : g_correlators_check
+    $error("dwk_acq needs a multiple of %0d correlators, at most %0d", GROUP_SIZE,
+           ACQ_CORRELATORS);
+  end
 
   typedef enum logic [1:0] {
     ENGINE_IDLE,
@@ -613,7 +620,9 @@ module dwk_acq
   acq_tag_t                  power_tag;
   logic                      search_busy;
 
-  dwk_acq_seq u_seq (
+  dwk_acq_seq #(
+      .NUM_CORRELATORS(NUM_CORRELATORS)
+  ) u_seq (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (search_start),
@@ -641,7 +650,9 @@ module dwk_acq
       .tag       (op_tag)
   );
 
-  dwk_acq_array u_array (
+  dwk_acq_array #(
+      .NUM_CORRELATORS(NUM_CORRELATORS)
+  ) u_array (
       .clk        (clk),
       .rst_n      (rst_n),
       .boc        (run_job.boc),

@@ -1,11 +1,13 @@
 // =============================================================================
-// dwk_acq_array.sv : 256 search correlators with registered broadcast
+// dwk_acq_array.sv : search correlators with registered broadcast
 // =============================================================================
 
 module dwk_acq_array
   import dwk_pkg::*;
   import dwk_acq_pkg::*;
-(
+#(
+    parameter int NUM_CORRELATORS = ACQ_CORRELATORS
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      boc,
@@ -17,7 +19,7 @@ module dwk_acq_array
     output acq_tag_t                  drained_tag
 );
 
-  localparam int GROUPS = ACQ_CORRELATORS / GROUP_SIZE;
+  localparam int GROUPS = NUM_CORRELATORS / GROUP_SIZE;
 
   // ===========================================================================
   // Broadcast
@@ -25,7 +27,7 @@ module dwk_acq_array
 
   // Every group of eight correlators has its own copy of the operation, and
   // the keep attribute stops synthesis from merging the copies back into
-  // one register with a fan-out of 256.
+  // one register that drives every correlator.
   (* keep *)acq_op_t                   group_op  [GROUPS];
   (* keep *)logic                      group_boc [GROUPS];
   (* keep *)logic signed [VALUE_W-1:0] group_i   [GROUPS];
@@ -61,12 +63,12 @@ module dwk_acq_array
   // ===========================================================================
 
   // Entry k of the delay line feeds entry k + 1, and the drain moves the sums
-  // the same way, so correlator 255 leaves first.
-  acq_sums_t sums     [ACQ_CORRELATORS];
-  logic      line_chip[ACQ_CORRELATORS];
-  logic      line_mark[ACQ_CORRELATORS];
+  // the same way, so the last correlator leaves first.
+  acq_sums_t sums     [NUM_CORRELATORS];
+  logic      line_chip[NUM_CORRELATORS];
+  logic      line_mark[NUM_CORRELATORS];
 
-  for (genvar k = 0; k < ACQ_CORRELATORS; k++) begin : g_corr
+  for (genvar k = 0; k < NUM_CORRELATORS; k++) begin : g_corr
     localparam int GROUP = k / GROUP_SIZE;
 
     acq_sums_t sums_in;
@@ -109,7 +111,7 @@ module dwk_acq_array
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (group_op[GROUPS-1].drain) begin
-      drained <= sums[ACQ_CORRELATORS-1];
+      drained <= sums[NUM_CORRELATORS-1];
     end
   end
 

@@ -3,7 +3,8 @@
 // =============================================================================
 
 bind dwk_acq dwk_acq_chk #(
-    .NUM_BANDS(NUM_BANDS)
+    .NUM_BANDS      (NUM_BANDS),
+    .NUM_CORRELATORS(NUM_CORRELATORS)
 ) u_acq_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -33,7 +34,7 @@ bind dwk_acq dwk_acq_chk #(
     .search_done    (peak_done),
     .bin_count      (run_job.bin_count),
     .hyp_count      (run_job.count),
-    .pass_start     (u_seq.feed_seek || u_seq.state == u_seq.SEQ_FINAL),
+    .pass_start     (u_seq.feed_seek || u_seq.final_drain),
     .dec_band       (dec.band),
     .dec_shift      (dec.shift),
     .fill_req       (fill.req),

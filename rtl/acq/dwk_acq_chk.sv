@@ -3,11 +3,12 @@
 // =============================================================================
 
 module dwk_acq_chk #(
-    parameter  int NUM_BANDS  = 2,
-    parameter  int PASS_LIMIT = 16_668,
-    localparam int LEVEL_W    = 3,
-    localparam int BIN_W      = 8,
-    localparam int HYP_W      = 15
+    parameter  int NUM_BANDS       = 2,
+    parameter  int NUM_CORRELATORS = 256,
+    parameter  int PASS_LIMIT      = 16_412 + NUM_CORRELATORS,
+    localparam int LEVEL_W         = 3,
+    localparam int BIN_W           = 8,
+    localparam int HYP_W           = 15
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,8 +53,7 @@ module dwk_acq_chk #(
 );
 
   localparam logic [LEVEL_W-1:0] FULL = LEVEL_W'(4);
-  localparam int PASS_HYPS = 256;
-  localparam int PASS_SHIFT = 8;
+  localparam int PASS_HYPS = NUM_CORRELATORS;
 
   // Final drain of one pass, then the sequence, array and power stages and
   // the peak search with its 47 steps of the floor product
@@ -73,7 +73,7 @@ module dwk_acq_chk #(
   int unsigned search_limit;
 
   // Every pass within its budget, and the end of the job after the last one
-  assign search_limit = int'(bin_count) * ((int'(hyp_count) + PASS_HYPS - 1) >> PASS_SHIFT) *
+  assign search_limit = int'(bin_count) * ((int'(hyp_count) + PASS_HYPS - 1) / PASS_HYPS) *
       PASS_LIMIT + END_LIMIT;
 
   assign result_gone = result_push || engine_abort;

@@ -36,8 +36,6 @@ package dwk_acq_pkg;
   localparam int REPLICA_WORD_W = 64;
   localparam int CHIP_BIT_W = 6;
 
-  localparam int PASS_HYPS = ACQ_CORRELATORS;
-  localparam int PASS_COUNT_W = 9;
   localparam int GROUP_SIZE = 8;
   localparam int LIST_SIZE = 6;
 

@@ -5,7 +5,9 @@
 module dwk_acq_seq
   import dwk_pkg::*;
   import dwk_acq_pkg::*;
-(
+#(
+    parameter int NUM_CORRELATORS = ACQ_CORRELATORS
+) (
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          start,
@@ -36,6 +38,8 @@ module dwk_acq_seq
     output acq_tag_t                      tag
 );
 
+  localparam int PASS_HYPS = NUM_CORRELATORS;
+  localparam int PASS_COUNT_W = $clog2(PASS_HYPS + 1);
   localparam logic [PASS_COUNT_W-1:0] FULL_PASS = PASS_COUNT_W'(PASS_HYPS);
   localparam logic [SNAP_COUNT_W-1:0] LAST_SAMPLE = SNAP_COUNT_W'(ACQ_SNAPSHOT - 1);
   localparam logic [SNAP_COUNT_W-1:0] LAST_LOAD = SNAP_COUNT_W'(PASS_HYPS - 1);
@@ -82,6 +86,7 @@ module dwk_acq_seq
 
   logic                          pass_end;
   logic                          draining;
+  logic                          final_drain;
   logic       [PASS_COUNT_W-1:0] drain_index;
   logic                          bin_last;
   logic                          job_last;
@@ -186,7 +191,7 @@ module dwk_acq_seq
           // The final drain stops at the job's last hypothesis. The engine
           // ends the job when that power reaches the peak search, and a next
           // job started while this drain still ran would find no sequence.
-          if (state == SEQ_FINAL && drain_index + 1'b1 == prev_count) begin
+          if (final_drain && drain_index + 1'b1 == prev_count) begin
             state <= SEQ_IDLE;
           end else if (index == LAST_LOAD) begin
             state <= SEQ_STREAM;
@@ -252,7 +257,8 @@ module dwk_acq_seq
   acq_op_t  issue_op;
   acq_tag_t issue_tag;
 
-  assign draining    = state == SEQ_LOAD || state == SEQ_FINAL;
+  assign final_drain = state == SEQ_FINAL;
+  assign draining    = state == SEQ_LOAD || final_drain;
   assign drain_index = PASS_COUNT_W'(index);
 
   always_comb begin

@@ -3,7 +3,8 @@
 // =============================================================================
 
 module tb_acq_unit #(
-    parameter int NUM_BANDS = 2
+    parameter int NUM_BANDS       = 2,
+    parameter int NUM_CORRELATORS = dwk_pkg::ACQ_CORRELATORS
 );
   import dwk_pkg::*;
 
@@ -102,7 +103,8 @@ module tb_acq_unit #(
   );
 
   dwk_acq #(
-      .NUM_BANDS(NUM_BANDS)
+      .NUM_BANDS      (NUM_BANDS),
+      .NUM_CORRELATORS(NUM_CORRELATORS)
   ) u_acq (
       .clk           (clk),
       .rst_n         (rst_n),
