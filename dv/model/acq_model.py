@@ -27,6 +27,10 @@ SNAPSHOT_INPUT = SNAPSHOT // 2 * PAIR
 SNAPSHOT_RATE = stimulus.SAMPLE_RATE * 2 / PAIR
 CORRELATORS = 256
 PASS_CYCLES = 16668
+
+# Correlators of the engine under test, which only sets the time budgets. A
+# reduced engine sweeps a bin in more passes with the same results.
+ENGINE_CORRELATORS = CORRELATORS
 CAPTURE_CYCLES = SNAPSHOT_INPUT * 3
 POWER_SHIFT = 12
 CODE_MIN, CODE_MAX = -8, 7
@@ -222,7 +226,7 @@ def code_words(chips, base, words=None):
 
 def job_cycles(job, capture=True):
     """Cycles from the push to the result within the budgets of the specification."""
-    passes = job.bins * -(-job.count // CORRELATORS)
+    passes = job.bins * -(-job.count // ENGINE_CORRELATORS)
     fill = 0 if capture else job.length
     return (CAPTURE_CYCLES + PAIR * 3 if capture else 0) + fill + passes * PASS_CYCLES + 1000
 
@@ -553,7 +557,7 @@ class Script:
         self.line(f"# {text}")
 
     def limit(self, cycles):
-        self.line(f"limit {cycles}")
+        self.line(f"limit {cycles * -(-CORRELATORS // ENGINE_CORRELATORS)}")
 
     def reset(self, cycles=4):
         self.line(f"reset {cycles}")
@@ -709,8 +713,15 @@ def main(argv=None):
     parser.add_argument("case", help="case file under dv/tests/cases")
     parser.add_argument("folder", help="output folder")
     parser.add_argument("--bands", type=int, default=2)
+    parser.add_argument("--correlators", type=int, default=CORRELATORS,
+                        help="correlators of the engine, for the time budgets only")
     parser.add_argument("options", nargs="*", help="name=value options of the case")
     args = parser.parse_intermixed_args(argv)
+
+    # The cases import this file as a package module, which is another copy
+    # when it runs as a script
+    for module in (sys.modules[__name__], importlib.import_module("dv.model.acq_model")):
+        module.ENGINE_CORRELATORS = args.correlators
 
     options = {}
     for option in args.options:
