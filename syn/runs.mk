@@ -3,9 +3,13 @@
 # ==============================================================================
 
 # Each run lays out one unit from the same config and SDC. Datapaths keep
-# their full widths, and only the channel count of the band is reduced,
-# because two channels would pass 40,000 cells.
-DWK_RUNS := fe tm regs trk band replica snapshot
+# their full widths, and only counts are reduced: the channels of the band,
+# because two channels would pass 40,000 cells, and the correlators of the
+# acquisition engine, whose 256 come to about 338,000 cells.
+DWK_RUNS := fe tm regs trk band replica snapshot acq top
+
+# Correlators of the reduced engine in the acq and top runs
+DWK_CORRELATORS := 16
 
 DWK_TOP_fe        := dwk_fe
 DWK_PARAMETERS_fe := NUM_BANDS=2
@@ -34,6 +38,10 @@ DWK_TOP_snapshot         := dwk_ram_1p
 DWK_PARAMETERS_snapshot  := WORDS=2048 WIDTH=64
 DWK_UTILIZATION_snapshot := 35
 
-# Reduced top level of the gate-level run (not laid out)
+# The acquisition engine with its snapshot RAM and replica buffer
+DWK_TOP_acq        := dwk_acq
+DWK_PARAMETERS_acq := NUM_BANDS=2 NUM_CORRELATORS=$(DWK_CORRELATORS)
+
+# Reduced top level, also the netlist of the gate-level runs
 DWK_TOP_top        := dwk_top
-DWK_PARAMETERS_top := NUM_BANDS=1 NUM_CHANNELS=1
+DWK_PARAMETERS_top := NUM_BANDS=1 NUM_CHANNELS=1 NUM_CORRELATORS=$(DWK_CORRELATORS)
