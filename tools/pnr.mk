@@ -28,7 +28,7 @@ pnr_results   = $(PNR_DIR)/$(1)/flow/results/$(PNR_PLATFORM)/dwk_$(1)/base
 pnr_reports   = $(PNR_DIR)/$(1)/flow/reports/$(PNR_PLATFORM)/dwk_$(1)/base
 pnr_eq_dir    = $(PNR_DIR)/$(1)/eq
 
-.PHONY: pnr check-pnr-tools $(addprefix pnr-,$(DWK_RUNS)) $(addprefix pnr-synth-,$(DWK_RUNS) top) \
+.PHONY: pnr check-pnr-tools $(addprefix pnr-,$(DWK_RUNS)) $(addprefix pnr-synth-,$(DWK_RUNS)) \
         $(addprefix pnr-flow-,$(DWK_RUNS)) $(addprefix pnr-check-,$(DWK_RUNS)) \
         $(addprefix pnr-eq-,$(DWK_RUNS)) gls gls-files gls-reset gls-track
 
@@ -57,7 +57,7 @@ $(addprefix pnr-,$(DWK_RUNS)): pnr-%:
 # Synthesis of a run
 # ==============================================================================
 
-$(addprefix pnr-synth-,$(DWK_RUNS) top): pnr-synth-%: check-pnr-tools
+$(addprefix pnr-synth-,$(DWK_RUNS)): pnr-synth-%: check-pnr-tools
 	rm -rf $(call pnr_synth_dir,$*)
 	mkdir -p $(call pnr_synth_dir,$*)
 	{ for parameter in $(DWK_PARAMETERS_$*); do echo "-G$$parameter"; done; \
