@@ -372,13 +372,22 @@ Unit                 Function
 ``dwk_acq_feed``     Replica half chips for the delay line, with prefetch
 ``dwk_acq_seq``      Pass sequence, snapshot stream, carrier NCO, wipe-off and
                      pair sums
-``dwk_acq_array``    256 correlators in groups of eight, each group with its
-                     own copy of the broadcast registers
+``dwk_acq_array``    ``NUM_CORRELATORS`` correlators in groups of eight, each
+                     group with its own copy of the broadcast registers
 ``dwk_acq_power``    Hypothesis and quarter cell of one drained correlator per
                      cycle, the better cell kept, 16 stages
 ``dwk_acq_peak``     Sorted list of six per bin, bin power sum, main and
                      second peak, threshold compare
 ===================  ==========================================================
+
+The number of correlators is the parameter ``NUM_CORRELATORS`` of
+``dwk_acq`` and ``dwk_top``, 256 in the product. It must be a multiple of
+eight from 8 to 256, which is checked at elaboration. A smaller engine sweeps
+each bin in more passes of ``NUM_CORRELATORS`` hypotheses, in the same
+processing order, and writes the same result registers for the same job. It
+is used by the layout runs of reduced size (``syn/README.rst``), and the
+tests ``acq_directed_c16`` and ``acq_sequence_c16`` run it at 16 correlators
+against the model's results.
 
 The stream reaches the correlators as one operation per cycle. Two
 consecutive samples are combined into their sum, which the sine phase takes,
