@@ -82,6 +82,9 @@ The features and the tests that cover them are listed below.
        ``acq_traffic_s``, ``acq_abort``, ``acq_reset``,
        ``acq_reset_random_init``, ``acq_limits``, ``acq_sequence``,
        ``acq_smoke``
+   * - Acquisition at 16 correlators (``NUM_CORRELATORS``): every bin in
+       passes of 16 hypotheses, with the result registers of the model
+     - ``acq_directed_c16``, ``acq_sequence_c16``
    * - Acquisition through APB at the top level, T0 at every pair phase, and
        a channel started from the result
      - ``top_acq_handover_s``, ``top_acq_boc_s``, ``top_handover_s``,
