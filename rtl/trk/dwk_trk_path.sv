@@ -108,7 +108,6 @@ module dwk_trk_path
   logic signed [FILTER_W-1:0] code_sum;
   logic signed [FILTER_W-WORD_SHIFT-1:0] carrier_shifted;
   logic signed [FILTER_W-WORD_SHIFT-1:0] code_shifted;
-  logic code_round;
   logic [1:0] word_steps;
   logic words_pending;
   logic filter_busy_sums;
@@ -172,6 +171,7 @@ module dwk_trk_path
   localparam logic signed [FILTER_W-1:0] STATE_MIN = -STATE_MAX - 1'b1;
   localparam logic signed [SHIFTED_W-1:0] WORD_MAX = SHIFTED_W'(32'sh7FFF_FFFF);
   localparam logic signed [SHIFTED_W-1:0] WORD_MIN = SHIFTED_W'(32'sh8000_0000);
+  localparam logic signed [FILTER_W-1:0] WORD_HALF = FILTER_W'(1) <<< (WORD_SHIFT - 1);
 
   function automatic logic signed [FILTER_W-1:0] saturate_state(
       input logic signed [FILTER_W-1:0] value);
@@ -485,15 +485,14 @@ module dwk_trk_path
   assign code_frequency    = filter_state[TARGET_CODE];
   assign carrier_sum       = filter_state[TARGET_CARRIER_SUM];
   assign code_sum          = filter_state[TARGET_CODE_SUM];
-  assign code_round        = code_sum[WORD_SHIFT-1];
   assign rate_saturated    = saturate_state(carrier_rate);
   assign carrier_saturated = saturate_state(carrier_frequency);
   assign code_saturated    = saturate_state(code_frequency);
   assign carrier_shifted   = SHIFTED_W'(carrier_sum >>> WORD_SHIFT);
-  assign code_shifted      = SHIFTED_W'(code_sum >>> WORD_SHIFT) + SHIFTED_W'(code_round);
+  assign code_shifted      = SHIFTED_W'(code_sum >>> WORD_SHIFT);
 
   // Terms summed into a state: products, the rate into the frequency, and
-  // the proportional terms into the NCO word sums
+  // the proportional terms and the code word's rounding into the NCO word sums
   always_comb begin
     add_valid  = 1'b0;
     add_target = TARGET_CARRIER;
@@ -514,6 +513,13 @@ module dwk_trk_path
     end else if (filter_sum) begin
       add_valid = 1'b1;
       add_term  = rate_saturated;
+    end else if (filter_words) begin
+      // The half is added here rather than after the shift, to keep an
+      // increment out of the word load. Its first chunk reads the code sum a
+      // cycle later, once this step has seeded it.
+      add_valid  = 1'b1;
+      add_target = TARGET_CODE_SUM;
+      add_term   = WORD_HALF;
     end else if (word_steps[0]) begin
       add_valid  = 1'b1;
       add_target = TARGET_CARRIER_SUM;
