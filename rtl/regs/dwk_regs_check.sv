@@ -166,15 +166,39 @@ module dwk_regs_check
   end
 
   // ===========================================================================
+  // Length product
+  // ===========================================================================
+  // The product is also formed from the staged fields without waiting for a
+  // start, over two edges (operands, then two partial products), which stage
+  // 1 adds. This relies on the same two quiet cycles as the limits.
+  localparam int LENGTH_SPLIT = CHIP_W / 2;
+
+  logic [ EPOCHS_W-1:0] epochs_held;
+  logic [   CHIP_W-1:0] length_held;
+  logic [PRODUCT_W-1:0] low_product;
+  logic [PRODUCT_W-1:0] high_product;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epochs_held  <= '0;
+      length_held  <= '0;
+      low_product  <= '0;
+      high_product <= '0;
+    end else begin
+      epochs_held  <= epochs;
+      length_held  <= ref_data ? data.length : pilot.length;
+      low_product  <= PRODUCT_W'(epochs_held) * PRODUCT_W'(length_held[LENGTH_SPLIT-1:0]);
+      high_product <= PRODUCT_W'(epochs_held) * PRODUCT_W'(length_held[CHIP_W-1:LENGTH_SPLIT]);
+    end
+  end
+
+  // ===========================================================================
   // Stage 1: field checks and products
   // ===========================================================================
   logic [   CHECKS-1:0] field_failed;
-  logic [   CHIP_W-1:0] reference_length;
   logic [PRODUCT_W-1:0] length_product;
   logic                 memory_not_ready;
   logic                 stage1_valid;
-
-  assign reference_length = ref_data ? data.length : pilot.length;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -217,7 +241,7 @@ module dwk_regs_check
         field_failed[CHECK_RATE] <= base_rate == '0 || base_rate >= RATE_LIMIT;
         field_failed[CHECK_INTEGRATION] <= 1'b0;
         field_failed[CHECK_COMMAND] <= 32'(channel) >= NUM_CHANNELS || mode == 2'd3;
-        length_product <= PRODUCT_W'(epochs) * PRODUCT_W'(reference_length);
+        length_product <= low_product + (high_product << LENGTH_SPLIT);
 
         // Memory-code start before READY
         memory_not_ready <= mode == COMMIT_START && (pilot.memory || data.memory) && !code_ready;
