@@ -69,12 +69,13 @@ module dwk_corr_acc
   // ===========================================================================
 
   // Step s updates accumulators 4s to 4s+3, the I and Q of taps 2s and 2s+1.
-  // Every lane keeps its own one-hot copies of the step and of the clear, and
-  // the keep attribute stops synthesis from merging them with the copies of
-  // other lanes, channels and bands. The replica of a step is picked into the
-  // lane in the cycle before its product, and the accumulator that the add
-  // reads is picked beside the product, with the clear already applied. It
-  // was last written by the previous sample's add two cycles or more before.
+  // Every lane keeps its own one-hot copies of the step and of the clear and
+  // its own replica register, and the keep attribute stops synthesis from
+  // merging them with the copies of other lanes, channels and bands. The
+  // replica of a step is picked into the lane in the cycle before its product,
+  // and the accumulator that the add reads is picked beside the product, with
+  // the clear already applied. It was last written by the previous sample's
+  // add two cycles or more before.
   logic                                   clear;
   logic signed [LANES-1:0][PRODUCT_W-1:0] products;
   logic        [LANES-1:0][REPLICA_W-1:0] lane_replicas;
@@ -100,7 +101,7 @@ module dwk_corr_acc
     (* keep *)logic                        cleared;
     logic        [    STEPS-1:0] take_step;
     logic signed [REPLICA_W-1:0] tap_replica;
-    logic signed [REPLICA_W-1:0] lane_replica;
+    (* keep *)logic signed [REPLICA_W-1:0] lane_replica;
     logic signed [PRODUCT_W-1:0] wide_x;
     logic signed [PRODUCT_W-1:0] wide_replica;
     logic signed [PRODUCT_W-1:0] product;
