@@ -38,3 +38,10 @@ bind dwk_regs dwk_regs_chk #(
     .irq_enable(irq_enable),
     .irq(irq)
 );
+
+bind dwk_regs_stage dwk_regs_stage_chk u_stage_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .stage_write (stage_write),
+    .commit_write(commit_write)
+);
