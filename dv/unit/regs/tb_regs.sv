@@ -1145,9 +1145,11 @@ module tb_regs #(
 
   // Integration length at its two limits: for K * L samples-equivalent of
   // 30,658 and 613,832 the rate is the smallest or largest that passes, and
-  // one step beyond fails.
+  // one step beyond fails. With k_last, the word of K and the reference code
+  // is staged wrong first and written right just before each COMMIT.
   task automatic integration_limits(input int unsigned b, input int unsigned k,
-                                    input int unsigned length, input bit use_data);
+                                    input int unsigned length, input bit use_data,
+                                    input bit k_last = 1'b0);
     longint unsigned scaled;
     longint unsigned rates[4];
     bit passes[4];
@@ -1166,7 +1168,13 @@ module tb_regs #(
     write_reg(band_address(b, 'h50), (32'(use_data) << 8) | k);
     foreach (rates[i]) begin
       if (rates[i] == 0 || rates[i] >= 64'hE000_0000) continue;
+      if (k_last) begin
+        write_reg(band_address(b, 'h50), (32'(!use_data) << 8) | (k == 1 ? 2 : 1));
+      end
       write_reg(band_address(b, 'h54), rates[i][31:0]);
+      if (k_last) begin
+        write_reg(band_address(b, 'h50), (32'(use_data) << 8) | k);
+      end
       fails_before = check_seen[5];
       commit_wait(b, 32'h0000_0002);
       if ((check_seen[5] == fails_before) != passes[i]) begin
@@ -1357,6 +1365,8 @@ module tb_regs #(
     integration_limits(NUM_BANDS - 1, 4, 4092, 1'b0);
     integration_limits(0, 20, 16383, 1'b1);
     integration_limits(0, 7, 10230, 1'b0);
+    integration_limits(0, 20, 1023, 1'b1, 1'b1);
+    integration_limits(NUM_BANDS - 1, 4, 4092, 1'b0, 1'b1);
 
     // Locked staging and a second COMMIT while pending
     $display("tb_regs: commit sequencing");
