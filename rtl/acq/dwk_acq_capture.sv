@@ -39,6 +39,9 @@ module dwk_acq_capture
   logic           [       TIME_W-1:0]                    input_t_first;
   logic                                                  sample_valid;
   logic                                                  sample_late;
+  logic                                                  late_high;
+  logic                                                  equal_high;
+  logic                                                  late_low;
   logic                                                  sample_first;
   logic           [SAMPLE_CODE_W-1:0]                    sample;
   logic           [       TIME_W-1:0]                    sample_t_first;
@@ -51,10 +54,11 @@ module dwk_acq_capture
   // Input stages
   // ===========================================================================
 
-  // Decimator outputs come at least 20 cycles apart, so the 64-bit compare
-  // with the start count gets a cycle of its own. An output compared in the
-  // start cycle met the last job's count, so it is dropped. It belongs to a
-  // pair that began before the start anyway.
+  // Decimator outputs come at least 20 cycles apart, so the compare with the
+  // start count gets a cycle of its own, registered as two 32-bit halves and
+  // joined in the capture cycle. An output compared in the start cycle met
+  // the last job's count, so it is dropped. It belongs to a pair that began
+  // before the start anyway.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       input_valid  <= 1'b0;
@@ -75,9 +79,13 @@ module dwk_acq_capture
       sample_first   <= input_first;
       sample         <= input_sample;
       sample_t_first <= input_t_first;
-      sample_late    <= input_t_first > t_start;
+      late_high      <= input_t_first[TIME_W-1:TIME_W/2] > t_start[TIME_W-1:TIME_W/2];
+      equal_high     <= input_t_first[TIME_W-1:TIME_W/2] == t_start[TIME_W-1:TIME_W/2];
+      late_low       <= input_t_first[TIME_W/2-1:0] > t_start[TIME_W/2-1:0];
     end
   end
+
+  assign sample_late = late_high || equal_high && late_low;
 
   // ===========================================================================
   // Capture
