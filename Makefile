@@ -32,6 +32,10 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet -Mdir $(BUILD)/lint $(VERI
 SLANG_LINT := slang --quiet -Wextra -Werror -f $(SLANG_WAIVERS)
 
 TEST_LIST := dv/tests.list
+# RECORD=1 writes the seconds of each row into dv/run_times.txt, from which the
+# runners start the longest rows first
+RECORD ?=
+RECORD_TIMES = $(if $(RECORD),--record)
 FORMAL_DIR := formal
 FORMAL_JOBS = $(sort $(shell find $(FORMAL_DIR) -name '*.sby' 2> /dev/null))
 MUTANT_TABLE := dv/mutants.tsv
@@ -82,7 +86,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	@$(call need,python3)
-	python3 dv/run_tests.py --list $(TEST_LIST) --sim $(SIM_RUN) --jobs $(JOBS)
+	python3 dv/run_tests.py --list $(TEST_LIST) --sim $(SIM_RUN) --jobs $(JOBS) $(RECORD_TIMES)
 
 test-%:
 	@$(call need,python3)

@@ -4,15 +4,18 @@
 # ==============================================================================
 
 import argparse
+import heapq
+import itertools
 import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 FIELDS = ("name", "top", "seed", "lists", "plusargs", "generator", "flags")
 KNOWN_FLAGS = ("known-issue", "random-init")
+RUN_TIMES = "dv/run_times.txt"
 
 
 def read_list(path):
@@ -38,6 +41,103 @@ def read_list(path):
         sys.exit(f"{path}: duplicate test names: {' '.join(duplicates)}")
     return tests
 
+
+# ==============================================================================
+# Run times and order
+# ==============================================================================
+
+def read_times(path, kind):
+    """Recorded seconds of one kind of row, by name."""
+    times = {}
+    if not os.path.exists(path):
+        return times
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            fields = text.split()
+            if len(fields) != 3:
+                sys.exit(f"{path}:{number}: expected kind, name and seconds")
+            try:
+                seconds = float(fields[2])
+            except ValueError:
+                sys.exit(f"{path}:{number}: {fields[2]} is not a number of seconds")
+            if fields[0] == kind:
+                times[fields[1]] = seconds
+    return times
+
+
+def record_times(path, kind, times):
+    """Replaces the rows of one kind, keeping the other kinds."""
+    kept = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            kept = [text for text in handle
+                    if text.strip() and not text.lstrip().startswith("#")
+                    and text.split()[0] != kind]
+    rows = kept + [f"{kind:<10} {name:<32} {seconds:>7.0f}\n"
+                   for name, seconds in sorted(times.items(), key=lambda item: -item[1])]
+    with open(path, "w") as handle:
+        handle.write("# " + "=" * 78 + "\n")
+        handle.write(f"# {os.path.basename(path)} : seconds of each row in a recorded run\n")
+        handle.write("# " + "=" * 78 + "\n")
+        handle.write("#\n")
+        handle.write("# Written by dv/run_tests.py, dv/coverage/coverage.py and dv/mutants.py\n")
+        handle.write("# with --record, each over its own kind. The runners start the longest\n")
+        handle.write("# rows first, and a row missing here with the longest.\n\n")
+        handle.write(f"# {'kind':<8} {'name':<32} {'seconds':>7}\n")
+        handle.writelines(sorted(rows, key=lambda text: (text.split()[0], -float(text.split()[2]),
+                                                          text.split()[1])))
+
+
+def weight(times, name):
+    return times.get(name, float("inf"))
+
+
+def heaviest_first(tasks, jobs):
+    """Runs (weight, function) tasks on jobs threads, the heaviest ready task
+    first. A function may return more tasks, which join the queue."""
+    order = itertools.count()
+    queue = [(-task_weight, next(order), function) for task_weight, function in tasks]
+    heapq.heapify(queue)
+    changed = threading.Condition()
+    busy = 0
+    errors = []
+
+    def worker():
+        nonlocal busy
+        while True:
+            with changed:
+                while not queue and busy and not errors:
+                    changed.wait()
+                if not queue or errors:
+                    changed.notify_all()
+                    return
+                function = heapq.heappop(queue)[2]
+                busy += 1
+            more = []
+            try:
+                more = function() or []
+            except BaseException as error:
+                errors.append(error)
+            with changed:
+                for task_weight, task in more:
+                    heapq.heappush(queue, (-task_weight, next(order), task))
+                busy -= 1
+                changed.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    if errors:
+        raise errors[0]
+
+
+# ==============================================================================
+# Runs
+# ==============================================================================
 
 def verdict(log_path, exit_code):
     with open(log_path, errors="replace") as handle:
@@ -88,6 +188,9 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", nargs="*", help="run these tests alone")
+    parser.add_argument("--times", default=RUN_TIMES, help="recorded seconds of each row")
+    parser.add_argument("--record", action="store_true",
+                        help="write the seconds of this run into the --times file")
     args = parser.parse_args()
     os.chdir(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
@@ -101,19 +204,31 @@ def main():
         sys.exit(f"{args.list} holds no test")
 
     passed, failed, known = 0, 0, []
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for test, reason, folder, seconds in pool.map(
-                lambda test: run_test(test, args.sim, args.build), tests):
-            known_issue = "known-issue" in test["flags"]
+    seconds_taken = {}
+    report = threading.Lock()
+
+    def one(test):
+        nonlocal passed, failed
+        test, reason, folder, seconds = run_test(test, args.sim, args.build)
+        with report:
+            seconds_taken[test["name"]] = seconds
             if reason is None:
                 passed += 1
                 print(f"PASS  {test['name']} ({seconds:.1f} s)", flush=True)
-            elif known_issue:
+            elif "known-issue" in test["flags"]:
                 known.append(test["name"])
                 print(f"KNOWN {test['name']}: {reason}, see {folder}", flush=True)
             else:
                 failed += 1
                 print(f"FAIL  {test['name']}: {reason}, see {folder}", flush=True)
+
+    # Longest first, so that no long test starts near the end
+    times = read_times(args.times, "test")
+    heaviest_first([(weight(times, test["name"]), lambda test=test: one(test)) for test in tests],
+                   args.jobs)
+    if args.record:
+        times.update(seconds_taken)
+        record_times(args.times, "test", times)
 
     # Known issues fail without failing the target, and are counted apart
     if known:
