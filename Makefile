@@ -47,7 +47,7 @@ PROOF_TIMEOUT ?= 1800
 need = command -v $(1) > /dev/null || { echo "$(1) not found on PATH" >&2; exit 1; }
 
 .PHONY: all check-tools lint lint-common test elab coverage formal mutants mutant-proofs mutant-files \
-        clean
+        clean $(addprefix proof-,$(FORMAL_JOBS))
 
 all: lint test elab
 
@@ -119,21 +119,24 @@ acq-window:
 # Formal
 # ==============================================================================
 
+# Proofs side by side, the longest first. The rest follow in name order.
+FORMAL_FIRST := formal/trk/latency.sby formal/corr/acc_limit.sby formal/code/gen_14.sby
+FORMAL_ORDER = $(filter $(FORMAL_JOBS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))
+
 formal:
 	@$(call need,sby)
 	@if [[ -z "$(FORMAL_JOBS)" ]]; then \
 	  echo "formal: no .sby file under $(FORMAL_DIR)/" >&2; exit 1; \
 	fi
-	@failed=0; \
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(echo "$${job%.sby}" | tr / _); \
-	  if (cd $$(dirname $$job) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job) > /dev/null); then \
-	    echo "PASS  $$job"; \
-	  else \
-	    echo "FAIL  $$job, see $(BUILD)/formal/$$name*"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	[[ $$failed -eq 0 ]]
+	@$(MAKE) --no-print-directory --keep-going -j $(JOBS) $(addprefix proof-,$(FORMAL_ORDER))
+
+$(addprefix proof-,$(FORMAL_JOBS)): proof-%.sby:
+	@name=$$(echo "$*" | tr / _); \
+	if (cd $(dir $*) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $(notdir $*).sby > /dev/null); then \
+	  echo "PASS  $*.sby"; \
+	else \
+	  echo "FAIL  $*.sby, see $(BUILD)/formal/$$name*"; exit 1; \
+	fi
 
 # ==============================================================================
 # Mutants
