@@ -146,9 +146,8 @@ $(addprefix proof-,$(FORMAL_JOBS)): proof-%.sby:
 # equivalent rows by their proofs, each proof on its share of the cores
 mutants: mutant-files
 	@$(call need,python3)
-	@$(call need,verilator)
 	@$(call need,eqy)
-	python3 $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) run --jobs $(JOBS)
+	python3 $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) run --jobs $(JOBS) $(RECORD_TIMES)
 
 # The equivalent rows alone
 mutant-proofs: mutant-files

@@ -35,7 +35,11 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import threading
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import RUN_TIMES, heaviest_first, read_times, record_times, weight  # noqa: E402
 
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 TREE = ("rtl", "dv", "formal", "tools", "include", "Makefile")
@@ -305,9 +309,9 @@ def run_one(row, resolution, baselines, root, timeout, threads=1):
         with open(os.path.join(folder, "mutant", "rtl.f"), "w") as handle:
             handle.writelines(f"{name}\n" for name in mutant_list(folder, row["file"]))
 
+    # The simulator's elaboration of build D is the build check
     if kind == "test":
-        build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-                                "-Wno-style", "--top-module", "dwk_top", "-f", "rtl/build_d.f"],
+        build = subprocess.run(["tools/run_sim.sh", "-e", "-t", "dwk_top", "-l", "rtl/build_d.f"],
                                cwd=folder, capture_output=True, text=True)
         if build.returncode:
             return "does not build" + moved
@@ -367,27 +371,53 @@ def run(args):
         sys.exit("no row of the selection to run")
 
     # Every test must pass on the unmutated tree, or its kills mean nothing
+    test_times = read_times(args.times, "test")
     tests = sorted({row_check(row, resolutions)[1] for row in rows
                     if row_check(row, resolutions)[0] == "test"})
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baselines = dict(pool.map(lambda test: run_baseline(test, root, args.timeout), tests))
+    baselines = {}
+
+    def baseline_task(test):
+        def task():
+            baselines[test] = run_baseline(test, root, args.timeout)[1]
+        return weight(test_times, test), task
+
+    heaviest_first([baseline_task(test) for test in tests], jobs)
+
+    # Longest rows first. A proof solves its partitions in parallel on its
+    # share of the cores.
+    row_times = read_times(args.times, "mutant")
+    threads = args.threads or max(1, (os.cpu_count() or 1) // min(jobs, len(rows)))
+    outcomes, taken = {}, {}
+    report = threading.Lock()
+
+    def row_task(row):
+        def task():
+            start = time.monotonic()
+            outcome = run_one(row, resolutions.get(row["id"]), baselines, root, args.timeout,
+                              threads)
+            seconds = time.monotonic() - start
+            check = row_check(row, resolutions)[1] or "-"
+            with report:
+                outcomes[row["id"]] = outcome
+                taken[row["id"]] = seconds
+                print(f"{row['id']} {row['unit']:5} {row['kind']:7} {os.path.basename(check):24} "
+                      f"{outcome} ({seconds:.0f} s)", flush=True)
+        return weight(row_times, row["id"]), task
+
+    heaviest_first([row_task(row) for row in rows], jobs)
+    if args.record:
+        row_times.update(taken)
+        record_times(args.times, "mutant", row_times)
 
     passed = failed = waived = 0
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        # A proof solves its partitions in parallel on its share of the cores
-        threads = args.threads or max(1, (os.cpu_count() or 1) // min(jobs, len(rows)))
-        outcomes = pool.map(lambda row: run_one(row, resolutions.get(row["id"]), baselines, root,
-                                                args.timeout, threads), rows)
-        for row, outcome in zip(rows, outcomes):
-            check = row_check(row, resolutions)[1] or "-"
-            if outcome.startswith(("killed", "proved equivalent")):
-                passed += 1
-            elif outcome.startswith("waived"):
-                waived += 1
-            else:
-                failed += 1
-            print(f"{row['id']} {row['unit']:5} {row['kind']:7} {os.path.basename(check):24} {outcome}",
-                  flush=True)
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        if outcome.startswith(("killed", "proved equivalent")):
+            passed += 1
+        elif outcome.startswith("waived"):
+            waived += 1
+        else:
+            failed += 1
 
     if waived:
         print(f"{waived} waived, see {args.resolved}")
@@ -421,6 +451,9 @@ def main():
                          help="solver processes of one proof, by default the cores over the jobs")
     running.add_argument("--proofs", choices=("all", "only", "skip"), default="all",
                          help="run the proved rows with the others, alone, or not at all")
+    running.add_argument("--times", default=RUN_TIMES, help="recorded seconds of each row")
+    running.add_argument("--record", action="store_true",
+                         help="write the seconds of this run into the --times file")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
