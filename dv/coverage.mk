@@ -42,4 +42,5 @@ coverage:
 	@$(call need,verilator_coverage)
 	@$(call need,python3)
 	python3 $(COVERAGE_SCRIPT) --list $(TEST_LIST) --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --build $(BUILD)/coverage --jobs $(JOBS) --target $(COVERAGE_TARGET) $(COVERAGE_TESTS)
+	  --build $(BUILD)/coverage --jobs $(JOBS) --target $(COVERAGE_TARGET) $(RECORD_TIMES) \
+	  $(COVERAGE_TESTS)

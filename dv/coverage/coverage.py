@@ -10,11 +10,12 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import read_list, verdict  # noqa: E402
+from run_tests import (RUN_TIMES, heaviest_first, read_list, read_times,  # noqa: E402
+                       record_times, verdict, weight)
 
 # Options of every build. Assertions are on and delays run in the testbenches'
 # own time unit, as in the simulator of the test suite. The fast path is
@@ -237,6 +238,9 @@ def main():
                         help="summarize the runs already in the build folder")
     parser.add_argument("--reuse-builds", action="store_true",
                         help="run the executables already built, where there are any")
+    parser.add_argument("--times", default=RUN_TIMES, help="recorded seconds of each row")
+    parser.add_argument("--record", action="store_true",
+                        help="write the seconds of this run into the --times file")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
     os.chdir(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
@@ -262,41 +266,62 @@ def main():
         key = (test["top"], tuple(test["lists"].split()))
         keys.setdefault(key, os.path.join(args.build, "build", test["name"]))
 
-    # Largest builds first, so that the small ones fill in beside them
-    sizes = {key: sum(len(list_files(file_list)) for file_list in key[1]) for key in keys}
+    # A row runs as soon as its build is done. A build is weighed with the
+    # longest of its rows, so that the longest chain starts first.
+    build_times = read_times(args.times, "build")
+    run_times = read_times(args.times, "coverage")
+    rows_of = collections.defaultdict(list)
+    for test in tests:
+        rows_of[(test["top"], tuple(test["lists"].split()))].append(test)
+    taken = {"build": {}, "coverage": {}}
     failed = 0
+    report = threading.Lock()
     start = time.monotonic()
-    if not args.report_only:
-        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            needed = [key for key in sorted(keys, key=lambda key: -sizes[key])
-                      if not (args.reuse_builds and os.path.isfile(
-                          os.path.join(keys[key], f"V{key[0]}")))]
-            for key, reason, seconds in pool.map(lambda key: build(key, keys[key], 1), needed):
-                label = f"{key[0]} ({' '.join(key[1])})"
-                if reason is None:
-                    print(f"BUILT {label} ({seconds:.0f} s)", flush=True)
-                else:
-                    failed += 1
-                    print(f"FAIL  build of {label}: {reason}, see {keys[key]}/build.log",
-                          flush=True)
-        if failed:
-            return 1
 
-        def run_one(test):
+    def run_task(test):
+        def task():
+            nonlocal failed
             key = (test["top"], tuple(test["lists"].split()))
             executable = os.path.join(keys[key], f"V{test['top']}")
-            return run(test, executable, os.path.join(args.build, "run", test["name"]))
-
-        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            order = sorted(tests, key=lambda test: -sizes[(test["top"],
-                                                            tuple(test["lists"].split()))])
-            for test, reason, seconds in pool.map(run_one, order):
+            _, reason, seconds = run(test, executable,
+                                             os.path.join(args.build, "run", test["name"]))
+            with report:
+                taken["coverage"][test["name"]] = seconds
                 if reason is None:
                     print(f"PASS  {test['name']} ({seconds:.0f} s)", flush=True)
                 else:
                     failed += 1
                     print(f"FAIL  {test['name']}: {reason}, see "
                           f"{os.path.join(args.build, 'run', test['name'])}", flush=True)
+        return weight(run_times, test["name"]), task
+
+    def build_task(key):
+        def task():
+            nonlocal failed
+            folder = keys[key]
+            if not (args.reuse_builds and os.path.isfile(os.path.join(folder, f"V{key[0]}"))):
+                _, reason, seconds = build(key, folder, 1)
+                label = f"{key[0]} ({' '.join(key[1])})"
+                with report:
+                    taken["build"][os.path.basename(folder)] = seconds
+                    if reason is not None:
+                        failed += 1
+                        print(f"FAIL  build of {label}: {reason}, see {folder}/build.log",
+                              flush=True)
+                        return []
+                    print(f"BUILT {label} ({seconds:.0f} s)", flush=True)
+            return [run_task(test) for test in rows_of[key]]
+        chain = weight(build_times, os.path.basename(keys[key])) + max(
+            weight(run_times, test["name"]) for test in rows_of[key])
+        return chain, task
+
+    if not args.report_only:
+        heaviest_first([build_task(key) for key in keys], args.jobs)
+        if args.record:
+            for kind in ("build", "coverage"):
+                recorded = read_times(args.times, kind)
+                recorded.update(taken[kind])
+                record_times(args.times, kind, recorded)
         if failed:
             return 1
 
