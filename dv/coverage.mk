@@ -37,10 +37,14 @@ COVERAGE_TESTS ?= \
   top_hist_d \
   top_acq_t0_race_s
 
+# Testbenches whose rows run for seconds only, compiled without optimization
+COVERAGE_UNOPTIMIZED ?= tb_common tb_fe tb_nco tb_trk tb_corr tb_code tb_code_sram tb_regs tb_tm \
+  tb_time tb_hist
+
 coverage:
 	@$(call need,verilator)
 	@$(call need,verilator_coverage)
 	@$(call need,python3)
 	python3 $(COVERAGE_SCRIPT) --list $(TEST_LIST) --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --build $(BUILD)/coverage --jobs $(JOBS) --target $(COVERAGE_TARGET) $(RECORD_TIMES) \
-	  $(COVERAGE_TESTS)
+	  --unoptimized $(COVERAGE_UNOPTIMIZED) -- $(COVERAGE_TESTS)

@@ -388,7 +388,7 @@ def run(args):
     row_times = read_times(args.times, "mutant")
     threads = args.threads or max(1, (os.cpu_count() or 1) // min(jobs, len(rows)))
     outcomes, taken = {}, {}
-    report = threading.Lock()
+    printing = threading.Lock()
 
     def row_task(row):
         def task():
@@ -397,7 +397,7 @@ def run(args):
                               threads)
             seconds = time.monotonic() - start
             check = row_check(row, resolutions)[1] or "-"
-            with report:
+            with printing:
                 outcomes[row["id"]] = outcome
                 taken[row["id"]] = seconds
                 print(f"{row['id']} {row['unit']:5} {row['kind']:7} {os.path.basename(check):24} "

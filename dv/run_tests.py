@@ -205,12 +205,12 @@ def main():
 
     passed, failed, known = 0, 0, []
     seconds_taken = {}
-    report = threading.Lock()
+    printing = threading.Lock()
 
     def one(test):
         nonlocal passed, failed
         test, reason, folder, seconds = run_test(test, args.sim, args.build)
-        with report:
+        with printing:
             seconds_taken[test["name"]] = seconds
             if reason is None:
                 passed += 1

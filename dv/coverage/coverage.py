@@ -20,12 +20,12 @@ from run_tests import (RUN_TIMES, heaviest_first, read_list, read_times,  # noqa
 # Options of every build. Assertions are on and delays run in the testbenches'
 # own time unit, as in the simulator of the test suite. The fast path is
 # compiled at -O1, because with the coverage counters a top-level build at the
-# default -Os can take a quarter of an hour, and at -O0 the runs are four
-# times slower.
+# default -Os can take a quarter of an hour. At -O0 the compile takes about a
+# quarter of that and the runs four times as long, which pays off for the
+# testbenches given by --unoptimized, whose rows run for seconds.
 VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 BUILD_TIMEOUT = 3600
 RUN_TIMEOUT = 3600
@@ -98,11 +98,12 @@ def read_exclusions(path):
 # Builds and runs
 # ==============================================================================
 
-def build(key, folder, jobs):
+def build(key, folder, jobs, level):
     top, lists = key
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
-    command = ["verilator"] + VERILATOR_OPTIONS + ["--top-module", top, "-Mdir", folder,
+    command = ["verilator"] + VERILATOR_OPTIONS + ["-MAKEFLAGS", f"OPT_FAST={level}",
+                                                   "--top-module", top, "-Mdir", folder,
                                                    "-j", str(jobs)]
     for file_list in lists:
         command += ["-f", file_list]
@@ -238,6 +239,8 @@ def main():
                         help="summarize the runs already in the build folder")
     parser.add_argument("--reuse-builds", action="store_true",
                         help="run the executables already built, where there are any")
+    parser.add_argument("--unoptimized", nargs="*", default=[],
+                        help="testbench tops compiled at -O0")
     parser.add_argument("--times", default=RUN_TIMES, help="recorded seconds of each row")
     parser.add_argument("--record", action="store_true",
                         help="write the seconds of this run into the --times file")
@@ -275,7 +278,7 @@ def main():
         rows_of[(test["top"], tuple(test["lists"].split()))].append(test)
     taken = {"build": {}, "coverage": {}}
     failed = 0
-    report = threading.Lock()
+    printing = threading.Lock()
     start = time.monotonic()
 
     def run_task(test):
@@ -285,7 +288,7 @@ def main():
             executable = os.path.join(keys[key], f"V{test['top']}")
             _, reason, seconds = run(test, executable,
                                              os.path.join(args.build, "run", test["name"]))
-            with report:
+            with printing:
                 taken["coverage"][test["name"]] = seconds
                 if reason is None:
                     print(f"PASS  {test['name']} ({seconds:.0f} s)", flush=True)
@@ -300,9 +303,10 @@ def main():
             nonlocal failed
             folder = keys[key]
             if not (args.reuse_builds and os.path.isfile(os.path.join(folder, f"V{key[0]}"))):
-                _, reason, seconds = build(key, folder, 1)
+                level = "-O0" if key[0] in args.unoptimized else "-O1"
+                _, reason, seconds = build(key, folder, 1, level)
                 label = f"{key[0]} ({' '.join(key[1])})"
-                with report:
+                with printing:
                     taken["build"][os.path.basename(folder)] = seconds
                     if reason is not None:
                         failed += 1
