@@ -96,7 +96,8 @@ def weight(times, name):
 
 def heaviest_first(tasks, jobs):
     """Runs (weight, function) tasks on jobs threads, the heaviest ready task
-    first. A function may return more tasks, which join the queue."""
+    first. A function may return more tasks, which join the queue ahead of
+    those of the same weight."""
     order = itertools.count()
     queue = [(-task_weight, next(order), function) for task_weight, function in tasks]
     heapq.heapify(queue)
@@ -122,7 +123,7 @@ def heaviest_first(tasks, jobs):
                 errors.append(error)
             with changed:
                 for task_weight, task in more:
-                    heapq.heappush(queue, (-task_weight, next(order), task))
+                    heapq.heappush(queue, (-task_weight, -next(order), task))
                 busy -= 1
                 changed.notify_all()
 
