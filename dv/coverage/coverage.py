@@ -20,9 +20,9 @@ from run_tests import (RUN_TIMES, heaviest_first, read_list, read_times,  # noqa
 # Options of every build. Assertions are on and delays run in the testbenches'
 # own time unit, as in the simulator of the test suite. The fast path is
 # compiled at -O1, because with the coverage counters a top-level build at the
-# default -Os can take a quarter of an hour. At -O0 the compile takes about a
-# quarter of that and the runs four times as long, which pays off for the
-# testbenches given by --unoptimized, whose rows run for seconds.
+# default -Os can take a quarter of an hour. At -O0 the fast path compiles in
+# less than half the time and runs about four times as long, which pays off
+# for the testbenches given by --unoptimized, whose rows run for seconds.
 VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
