@@ -21,6 +21,13 @@ Tests are listed in ``dv/tests.list`` and run by ``make test``. Random tests
 use fixed seeds, and the ``random-init`` variants start every register of the
 named modules from a random value.
 
+The runners of ``make test``, ``make coverage`` and ``make mutants`` start the
+longest rows first, by the seconds of a recorded run in ``dv/run_times.txt``,
+so that no long row is left to run alone at the end of a step. A row that the
+file does not list starts with the longest. With ``RECORD=1`` each of the
+three targets rewrites its own rows of the file. The order changes only the
+wall time, never which rows run or what they check.
+
 Tests that flip code SRAM bits write the simulation model's array of band
 ``b`` directly, at ``dwk_top.g_band[b].u_band.u_code.u_sram.u_array.g_flops.memory[w]``
 for word ``w`` (72 bits, check bits in bits 71:64, Section 2.4 of the datapath
@@ -191,6 +198,13 @@ line points and 90 % of the branch points, in total, and every cover property
 of the checkers must be reached. The test plan has no other cover points.
 Annotated sources are written to ``build/coverage/annotate``.
 
+A row runs as soon as its build is done, and the builds start with the
+longest chain of build and rows. The testbenches whose rows run for seconds
+(``COVERAGE_UNOPTIMIZED`` in ``dv/coverage.mk``) are compiled at -O0 and the
+others at -O1. At -O0 the fast path of ``tb_acq_smoke`` compiled in 29 CPU
+seconds instead of 68, and its row ran more than 3.8 times as long.
+The optimization level changes neither the coverage points nor the checks.
+
 The code left out of the figures is listed in ``dv/coverage/exclusions.txt``,
 one reason for each entry, and summarized in the table below.
 
@@ -287,7 +301,8 @@ language makes the last one take effect.
 =========
 
 ``make formal`` runs every ``.sby`` file under ``formal/`` and fails on any
-proof that fails, times out or ends undecided. A property that a proof shows
+proof that fails, times out or ends undecided. The proofs run side by side on
+``JOBS`` jobs, the three longest (``FORMAL_FIRST`` in the Makefile) first. A property that a proof shows
 is also written as a concurrent assertion in the bound checker of its unit,
 which runs in every test of that unit. The proofs, their method and the
 assertions that repeat them are listed below.
