@@ -143,7 +143,7 @@ $(addprefix proof-,$(FORMAL_JOBS)): proof-%.sby:
 # ==============================================================================
 
 # Every row in parallel: the simulated rows against their tests and the
-# equivalent rows by their proofs, each proof on its share of the cores
+# equivalent rows by their proofs, each proof spread over every core
 mutants: mutant-files
 	@$(call need,python3)
 	@$(call need,eqy)

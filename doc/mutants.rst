@@ -39,9 +39,9 @@ that moves or changes around the mutated line.
 
 ``make mutants`` is part of CI and runs every row of the table in
 parallel, the simulated rows against their tests and the equivalent rows by
-their proofs. A proof gets the cores divided by the number of jobs for its
-partitions, and a proof that runs past the time-out of a row fails like a
-test. ``make mutant-proofs`` runs the equivalent rows alone. The rows start
+their proofs. A proof spreads its partitions over every core, which it
+shares with the rows beside it, and a proof that runs past the time-out of a
+row fails like a test. ``make mutant-proofs`` runs the equivalent rows alone. The rows start
 longest first, by the seconds recorded in ``dv/run_times.txt``. Before its
 test, a simulated row is elaborated in the simulator as build D, and a copy
 that does not elaborate does not build.

@@ -383,10 +383,11 @@ def run(args):
 
     heaviest_first([baseline_task(test) for test in tests], jobs)
 
-    # Longest rows first. A proof solves its partitions in parallel on its
-    # share of the cores.
+    # Longest rows first. A proof solves its partitions on every core, which
+    # it shares with the rows beside it, so that no core idles while a long
+    # proof finishes alone.
     row_times = read_times(args.times, "mutant")
-    threads = args.threads or max(1, (os.cpu_count() or 1) // min(jobs, len(rows)))
+    threads = args.threads or os.cpu_count() or 1
     outcomes, taken = {}, {}
     printing = threading.Lock()
 
@@ -448,7 +449,7 @@ def main():
     running.add_argument("--only", nargs="*")
     running.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per run")
     running.add_argument("--threads", type=int, default=0,
-                         help="solver processes of one proof, by default the cores over the jobs")
+                         help="solver processes of one proof, by default the number of cores")
     running.add_argument("--proofs", choices=("all", "only", "skip"), default="all",
                          help="run the proved rows with the others, alone, or not at all")
     running.add_argument("--times", default=RUN_TIMES, help="recorded seconds of each row")
