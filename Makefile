@@ -40,7 +40,7 @@ FORMAL_DIR := formal
 FORMAL_JOBS = $(sort $(shell find $(FORMAL_DIR) -name '*.sby' 2> /dev/null))
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_SCRIPT := dv/mutants.py
-# Proofs at once, each on its share of the cores
+# Proofs of make mutant-proofs at once
 PROOF_JOBS ?= 2
 PROOF_TIMEOUT ?= 1800
 
