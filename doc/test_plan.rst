@@ -201,8 +201,10 @@ Annotated sources are written to ``build/coverage/annotate``.
 A row runs as soon as its build is done, and the builds start with the
 longest chain of build and rows. The testbenches whose rows run for seconds
 (``COVERAGE_UNOPTIMIZED`` in ``dv/coverage.mk``) are compiled at -O0 and the
-others at -O1. At -O0 the fast path of ``tb_acq_smoke`` compiled in 29 CPU
-seconds instead of 68, and its row ran more than 3.8 times as long.
+others at -O1. In builds by hand outside the target, the fast path of
+``tb_acq_smoke`` compiled in 29 CPU seconds at -O0 and 68 at -O1, the build
+of ``tb_time`` for build D took 198 CPU seconds at -O0 and 508 at -O1,
+and the rows ran about four times as long at -O0.
 The optimization level changes neither the coverage points nor the checks.
 
 The code left out of the figures is listed in ``dv/coverage/exclusions.txt``,
