@@ -32,18 +32,22 @@ VERILATOR_LINT := verilator --lint-only -Wall --quiet -Mdir $(BUILD)/lint $(VERI
 SLANG_LINT := slang --quiet -Wextra -Werror -f $(SLANG_WAIVERS)
 
 TEST_LIST := dv/tests.list
+# RECORD=1 writes the seconds of each row into dv/run_times.txt, from which the
+# runners start the longest rows first
+RECORD ?=
+RECORD_TIMES = $(if $(RECORD),--record)
 FORMAL_DIR := formal
 FORMAL_JOBS = $(sort $(shell find $(FORMAL_DIR) -name '*.sby' 2> /dev/null))
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_SCRIPT := dv/mutants.py
-# Proofs at once, each on its share of the cores
+# Proofs of make mutant-proofs at once
 PROOF_JOBS ?= 2
 PROOF_TIMEOUT ?= 1800
 
 need = command -v $(1) > /dev/null || { echo "$(1) not found on PATH" >&2; exit 1; }
 
 .PHONY: all check-tools lint lint-common test elab coverage formal mutants mutant-proofs mutant-files \
-        clean
+        clean $(addprefix proof-,$(FORMAL_JOBS))
 
 all: lint test elab
 
@@ -82,7 +86,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 test:
 	@$(call need,python3)
-	python3 dv/run_tests.py --list $(TEST_LIST) --sim $(SIM_RUN) --jobs $(JOBS)
+	python3 dv/run_tests.py --list $(TEST_LIST) --sim $(SIM_RUN) --jobs $(JOBS) $(RECORD_TIMES)
 
 test-%:
 	@$(call need,python3)
@@ -115,33 +119,35 @@ acq-window:
 # Formal
 # ==============================================================================
 
+# Proofs side by side, the longest first. The rest follow in name order.
+FORMAL_FIRST := formal/trk/latency.sby formal/corr/acc_limit.sby formal/code/gen_14.sby
+FORMAL_ORDER = $(filter $(FORMAL_JOBS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_JOBS))
+
 formal:
 	@$(call need,sby)
 	@if [[ -z "$(FORMAL_JOBS)" ]]; then \
 	  echo "formal: no .sby file under $(FORMAL_DIR)/" >&2; exit 1; \
 	fi
-	@failed=0; \
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(echo "$${job%.sby}" | tr / _); \
-	  if (cd $$(dirname $$job) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$(basename $$job) > /dev/null); then \
-	    echo "PASS  $$job"; \
-	  else \
-	    echo "FAIL  $$job, see $(BUILD)/formal/$$name*"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	[[ $$failed -eq 0 ]]
+	@$(MAKE) --no-print-directory --keep-going -j $(JOBS) $(addprefix proof-,$(FORMAL_ORDER))
+
+$(addprefix proof-,$(FORMAL_JOBS)): proof-%.sby:
+	@name=$$(echo "$*" | tr / _); \
+	if (cd $(dir $*) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $(notdir $*).sby > /dev/null); then \
+	  echo "PASS  $*.sby"; \
+	else \
+	  echo "FAIL  $*.sby, see $(BUILD)/formal/$$name*"; exit 1; \
+	fi
 
 # ==============================================================================
 # Mutants
 # ==============================================================================
 
 # Every row in parallel: the simulated rows against their tests and the
-# equivalent rows by their proofs, each proof on its share of the cores
+# equivalent rows by their proofs, each proof spread over every core
 mutants: mutant-files
 	@$(call need,python3)
-	@$(call need,verilator)
 	@$(call need,eqy)
-	python3 $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) run --jobs $(JOBS)
+	python3 $(MUTANT_SCRIPT) --table $(MUTANT_TABLE) run --jobs $(JOBS) $(RECORD_TIMES)
 
 # The equivalent rows alone
 mutant-proofs: mutant-files
