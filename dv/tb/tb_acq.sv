@@ -14,6 +14,7 @@ module tb_acq;
   localparam int unsigned RESET_CYCLES = 6;
   localparam int unsigned TRANSFER_LIMIT = 64;
   localparam int unsigned FORWARD_LIMIT = 32;
+  localparam bit SCRAMBLE_IDLE = 1'b1;
   localparam real SAMPLE_RATE = 30.69e6;
   localparam real SNAPSHOT_RATE = 4.092e6;
   localparam real TWO_32 = 4294967296.0;
@@ -101,19 +102,7 @@ module tb_acq;
     $error("%s", message);
   endfunction
 
-  logic seen_ready;
-  logic seen_error;
-  logic [31:0] seen_data;
-
-  task automatic step(int cycles = 1);
-    repeat (cycles) begin
-      @(posedge clk);
-      seen_ready = pready;
-      seen_error = pslverr;
-      seen_data  = prdata;
-      #1;
-    end
-  endtask
+  `include "tb_apb.svh"
 
   // ===========================================================================
   // Setup from the model
@@ -232,37 +221,6 @@ module tb_acq;
   // ===========================================================================
   // APB
   // ===========================================================================
-
-  task automatic apb(input bit write, input logic [ADDR_W-1:0] address, input logic [31:0] data,
-                     output logic [31:0] value, output logic error);
-    int unsigned waits = 0;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = write ? data : $urandom;
-    pstrb = write ? 4'hF : 4'h0;
-    pprot = 3'($urandom_range(7));
-    step();
-    penable = 1'b1;
-    forever begin
-      step();
-      if (seen_ready) begin
-        break;
-      end
-      waits++;
-      if (waits > TRANSFER_LIMIT) begin
-        $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
-      end
-    end
-    if (waits > FORWARD_LIMIT) begin
-      fail($sformatf("transfer to %05x took %0d wait states", address, waits));
-    end
-    value = seen_data;
-    error = seen_error;
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
 
   task automatic write(input logic [ADDR_W-1:0] address, input logic [31:0] data);
     logic [31:0] unused;

@@ -11,8 +11,10 @@ module tb_collide;
   // ===========================================================================
 
   localparam int unsigned TRANSFER_LIMIT = 2_000;
+  localparam int unsigned FORWARD_LIMIT  = TRANSFER_LIMIT;
   localparam int unsigned RESET_CYCLES   = 6;
   localparam int unsigned ATTEMPTS       = 4;
+  localparam bit          SCRAMBLE_IDLE  = 1'b1;
 
   localparam logic [19:0] IRQ_STATUS   = 20'h00020;
   localparam logic [19:0] DUMP_READY_0 = 20'h00030;
@@ -160,20 +162,7 @@ module tb_collide;
     return edges < first_tick ? 0 : (edges - first_tick) / 3;
   endfunction
 
-  // Output values seen at the last edge, the bench drives 1 ns after it
-  logic seen_ready;
-  logic seen_error;
-  logic [31:0] seen_data;
-
-  task automatic step(int cycles = 1);
-    repeat (cycles) begin
-      @(posedge clk);
-      seen_ready = pready;
-      seen_error = pslverr;
-      seen_data = prdata;
-      #1;
-    end
-  endtask
+  `include "tb_apb.svh"
 
   task automatic wait_edge(longint unsigned edge_number);
     if (edges > edge_number) begin
@@ -188,36 +177,12 @@ module tb_collide;
   // APB driver
   // ===========================================================================
 
-  // The setup cycle is the cycle after the current edge. done is the cycle in
-  // which PREADY is high.
-  task automatic apb(input bit write, input logic [19:0] address, input logic [31:0] data,
-                     output logic [31:0] value, output logic error,
-                     output longint unsigned done);
-    int unsigned waited = 0;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = write ? data : $urandom;
-    pstrb = write ? 4'hF : 4'h0;
-    pprot = 3'($urandom_range(7));
-    step();
-    penable = 1'b1;
-    forever begin
-      step();
-      if (seen_ready) begin
-        break;
-      end
-      waited++;
-      if (waited > TRANSFER_LIMIT) begin
-        $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
-      end
-    end
+  // done is the cycle in which PREADY is high
+  task automatic apb_timed(input bit write, input logic [19:0] address, input logic [31:0] data,
+                           output logic [31:0] value, output logic error,
+                           output longint unsigned done);
+    apb(write, address, data, value, error);
     done = edges - 1;
-    value = seen_data;
-    error = seen_error;
-    psel = 1'b0;
-    penable = 1'b0;
   endtask
 
   task automatic write(input logic [19:0] address, input logic [31:0] data,
@@ -225,7 +190,7 @@ module tb_collide;
     logic [31:0] unused;
     logic error;
     longint unsigned done;
-    apb(1'b1, address, data, unused, error, done);
+    apb_timed(1'b1, address, data, unused, error, done);
     if (error !== expect_error) begin
       fail($sformatf("write %08x to %05x: PSLVERR %b, expected %b", data, address, error,
                      expect_error));
@@ -235,7 +200,7 @@ module tb_collide;
   task automatic read(input logic [19:0] address, output logic [31:0] value);
     logic error;
     longint unsigned done;
-    apb(1'b0, address, '0, value, error, done);
+    apb_timed(1'b0, address, '0, value, error, done);
     if (error) begin
       fail($sformatf("read of %05x: PSLVERR", address));
     end
@@ -258,7 +223,7 @@ module tb_collide;
                           output logic error, output longint unsigned done);
     logic [31:0] unused;
     wait_edge(target - latency);
-    apb(1'b1, address, data, unused, error, done);
+    apb_timed(1'b1, address, data, unused, error, done);
   endtask
 
   // Access cycles of a write, setup excluded, measured on a harmless write
@@ -269,7 +234,7 @@ module tb_collide;
     longint unsigned start;
     longint unsigned done;
     start = edges;
-    apb(1'b1, address, data, unused, error, done);
+    apb_timed(1'b1, address, data, unused, error, done);
     latency = int'(done - start);
   endtask
 
@@ -682,7 +647,7 @@ module tb_collide;
       longint unsigned done;
       reset_block();
       wait_edge(reset_rise + offset);
-      apb(1'b0, CODE_CTRL, '0, value, error, done);
+      apb_timed(1'b0, CODE_CTRL, '0, value, error, done);
       if (value[0]) begin
         ready_offset = offset;
         $display("CODE_STATUS.READY first reads set in cycle %0d after rst_n rose", offset);
@@ -744,7 +709,7 @@ module tb_collide;
     first = 0;
     wait_edge(tick_edge(boundary) + parity);
     for (int unsigned offset = parity; offset < limit; offset += 2) begin
-      apb(1'b0, address, '0, value, error, done);
+      apb_timed(1'b0, address, '0, value, error, done);
       if (value[0]) begin
         first = offset;
         if (offset == parity) begin
@@ -896,7 +861,7 @@ module tb_collide;
       wait_edge(tick_edge(boundaries[index]));
       while (edges < tick_edge(boundaries[index]) + 1_500) begin
         longint unsigned setup = edges;
-        apb(1'b0, window(0, SLEW), '0, value, error, done);
+        apb_timed(1'b0, window(0, SLEW), '0, value, error, done);
         if (value[24]) begin
           found = index;
           jump_first = setup - tick_edge(boundaries[index]);
@@ -918,7 +883,7 @@ module tb_collide;
     for (longint unsigned probe = last_clear + 1; probe < jump_first; probe++) begin
       start_jumping(boundaries, latency);
       wait_edge(tick_edge(boundaries[found]) + probe);
-      apb(1'b0, window(0, SLEW), '0, value, error, done);
+      apb_timed(1'b0, window(0, SLEW), '0, value, error, done);
       if (value[24]) begin
         jump_exact = probe;
         break;
@@ -988,7 +953,7 @@ module tb_collide;
     longint unsigned begin_edge = edges;
     do begin
       seen = edges;
-      apb(1'b0, acq(ACQ_STATUS), '0, value, error, done);
+      apb_timed(1'b0, acq(ACQ_STATUS), '0, value, error, done);
       if (edges > begin_edge + 2_000_000) begin
         fail("acquisition job never ended");
         return;
@@ -1001,7 +966,7 @@ module tb_collide;
     logic error;
     write(acq(ACQ_JOB_MODE), reuse ? 32'h100 : 32'h0);
     write(acq(ACQ_JOB_TAG), 32'(tag));
-    apb(1'b1, acq(ACQ_CMD), 32'h1, unused, error, done);
+    apb_timed(1'b1, acq(ACQ_CMD), 32'h1, unused, error, done);
     if (error) begin
       fail($sformatf("push of job %0d refused", tag));
     end
@@ -1108,7 +1073,7 @@ module tb_collide;
     wait_ready();
     measure_latency(CODE_CTRL + 20'(CODE_CLEAR), 32'h0, latency);
     u_dut.g_band[0].u_band.u_code.u_sram.u_array.g_flops.memory[0] ^= 72'h8;
-    apb(1'b1, CODE_CTRL + 20'(CODE_SCRUB), SCRUB_INTERVAL, unused, error, started);
+    apb_timed(1'b1, CODE_CTRL + 20'(CODE_SCRUB), SCRUB_INTERVAL, unused, error, started);
   endtask
 
   // The scrub read of word 0 counts one single-bit error. A clear completed
@@ -1129,7 +1094,7 @@ module tb_collide;
     scrub_error(started, latency);
     while (edges < started + 2 * SCRUB_INTERVAL) begin
       longint unsigned setup = edges;
-      apb(1'b0, CODE_CTRL + 20'(CODE_ECC_SINGLE), '0, value, error, done);
+      apb_timed(1'b0, CODE_CTRL + 20'(CODE_ECC_SINGLE), '0, value, error, done);
       if (value[15:0] != 0) begin
         seen_set = longint'(setup - started);
         break;

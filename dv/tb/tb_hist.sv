@@ -14,6 +14,7 @@ module tb_hist;
   localparam int unsigned RESET_CYCLES = 6;
   localparam int unsigned TRANSFER_LIMIT = 64;
   localparam int unsigned FORWARD_LIMIT = 32;
+  localparam bit SCRAMBLE_IDLE = 1'b1;
   localparam int unsigned ERROR_LIMIT = 40;
 
   // ===========================================================================
@@ -46,20 +47,7 @@ module tb_hist;
     end
   endfunction
 
-  // Outputs seen at the last edge, inputs driven 1 ns after it
-  logic seen_ready;
-  logic seen_error;
-  logic [31:0] seen_data;
-
-  task automatic step(int cycles = 1);
-    repeat (cycles) begin
-      @(posedge clk);
-      seen_ready = pready;
-      seen_error = pslverr;
-      seen_data  = prdata;
-      #1;
-    end
-  endtask
+  `include "tb_apb.svh"
 
   // ===========================================================================
   // Front end
@@ -93,40 +81,6 @@ module tb_hist;
   // APB
   // ===========================================================================
 
-  int unsigned last_waits = 0;
-
-  task automatic apb(input bit write, input logic [ADDR_W-1:0] address, input logic [31:0] data,
-                     input logic [3:0] strobes, output logic [31:0] value, output logic error);
-    int unsigned waits = 0;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = write ? data : $urandom;
-    pstrb = write ? strobes : 4'h0;
-    pprot = 3'($urandom_range(7));
-    step();
-    penable = 1'b1;
-    forever begin
-      step();
-      if (seen_ready) begin
-        break;
-      end
-      waits++;
-      if (waits > TRANSFER_LIMIT) begin
-        $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
-      end
-    end
-    if (waits > FORWARD_LIMIT) begin
-      fail($sformatf("transfer to %05x took %0d wait states", address, waits));
-    end
-    last_waits = waits;
-    value = seen_data;
-    error = seen_error;
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
-
   // Reset, strobes still coming and ignored, then a read in the first cycle after it
   task automatic reset_block(input int cycles, input logic [ADDR_W-1:0] address,
                              input logic [31:0] expected);
@@ -143,7 +97,7 @@ module tb_hist;
     fe_i = '0;
     fe_q = '0;
     rst_n = 1'b1;
-    apb(1'b0, address, '0, 4'h0, value, error);
+    apb(1'b0, address, '0, value, error);
     if (error !== 1'b0 || value !== expected) begin
       fail($sformatf(
            "first access after reset to %05x: %08x PSLVERR %b, expected %08x",
@@ -164,7 +118,7 @@ module tb_hist;
     longint unsigned tick_edge;
     longint unsigned setup_edge;
     longint unsigned done_edge;
-    apb(1'b0, address, '0, 4'h0, value, error);
+    apb(1'b0, address, '0, value, error);
     tick_edge  = cycle + 1 + 3 * (count - 1);
     setup_edge = tick_edge + longint'(offset) - 2 - last_waits;
     if (setup_edge <= cycle) begin
@@ -176,7 +130,7 @@ module tb_hist;
         while (cycle < setup_edge) begin
           step();
         end
-        apb(1'b1, address, data, 4'hF, value, error);
+        apb(1'b1, address, data, value, error);
         done_edge = cycle;
         if (error) begin
           fail($sformatf("timed write to %05x got PSLVERR", address));
@@ -242,7 +196,7 @@ module tb_hist;
         end
         "W": begin
           void'($sscanf(line, "%s %h %h %h %d", operation, address, data, strobes, expect_error));
-          apb(1'b1, address[ADDR_W-1:0], data, strobes[3:0], value, error);
+          apb(1'b1, address[ADDR_W-1:0], data, value, error, strobes[3:0]);
           if (error !== 1'(expect_error)) begin
             fail($sformatf(
                  "write %08x (strobes %x) to %05x: PSLVERR %b, expected %0d",
@@ -256,7 +210,7 @@ module tb_hist;
         end
         "R": begin
           void'($sscanf(line, "%s %h %h %h %d", operation, address, data, mask, expect_error));
-          apb(1'b0, address[ADDR_W-1:0], '0, 4'h0, value, error);
+          apb(1'b0, address[ADDR_W-1:0], '0, value, error);
           if (error !== 1'(expect_error) || ((value ^ data) & mask) != 0) begin
             fail($sformatf(
                  "read of %05x after sample %0d: %08x PSLVERR %b, expected %08x under %08x PSLVERR %0d",

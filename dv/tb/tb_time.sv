@@ -13,6 +13,8 @@ module tb_time;
   // ===========================================================================
 
   localparam int unsigned TRANSFER_LIMIT = 2_000;
+  localparam int unsigned FORWARD_LIMIT = TRANSFER_LIMIT;
+  localparam bit SCRAMBLE_IDLE = 1'b1;
   localparam int unsigned RESET_CYCLES = 6;
   localparam int unsigned ATTEMPTS = 40;
   localparam logic [31:0] ALL_CAUSES = 32'h001F_FFFC;
@@ -76,20 +78,7 @@ module tb_time;
     $error("%s", message);
   endfunction
 
-  // Output values seen at the last edge, the bench drives 1 ns after it
-  logic seen_ready;
-  logic seen_error;
-  logic [31:0] seen_data;
-
-  task automatic step(int cycles = 1);
-    repeat (cycles) begin
-      @(posedge clk);
-      seen_ready = pready;
-      seen_error = pslverr;
-      seen_data = prdata;
-      #1;
-    end
-  endtask
+  `include "tb_apb.svh"
 
   // ===========================================================================
   // Front end
@@ -129,34 +118,6 @@ module tb_time;
   // ===========================================================================
   // APB driver
   // ===========================================================================
-
-  task automatic apb(input bit write, input logic [APB_ADDR_W-1:0] address,
-                     input logic [31:0] data, output logic [31:0] value, output logic error);
-    int unsigned waited = 0;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = write ? data : $urandom;
-    pstrb = write ? 4'hF : 4'h0;
-    pprot = 3'($urandom_range(7));
-    step();
-    penable = 1'b1;
-    forever begin
-      step();
-      if (seen_ready) begin
-        break;
-      end
-      waited++;
-      if (waited > TRANSFER_LIMIT) begin
-        $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
-      end
-    end
-    value = seen_data;
-    error = seen_error;
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
 
   task automatic write(input logic [APB_ADDR_W-1:0] address, input logic [31:0] data,
                        input bit expect_error = 1'b0);
