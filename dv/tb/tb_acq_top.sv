@@ -12,6 +12,8 @@ module tb_acq_top;
 
   localparam int unsigned ADDR_W = 20;
   localparam int unsigned TRANSFER_LIMIT = 64;
+  localparam int unsigned FORWARD_LIMIT = TRANSFER_LIMIT;
+  localparam bit SCRAMBLE_IDLE = 1'b0;
   localparam int SEGMENT_MAX = 1 << 18;
   localparam int CANDIDATES_MAX = 64;
   localparam int PAIR_SAMPLES = 15;
@@ -70,19 +72,7 @@ module tb_acq_top;
     end
   endfunction
 
-  logic seen_ready;
-  logic seen_error;
-  logic [31:0] seen_data;
-
-  task automatic step(longint cycles = 1);
-    repeat (cycles) begin
-      @(posedge clk);
-      seen_ready = pready;
-      seen_error = pslverr;
-      seen_data  = prdata;
-      #1;
-    end
-  endtask
+  `include "tb_apb.svh"
 
   // ===========================================================================
   // Sample source
@@ -91,93 +81,17 @@ module tb_acq_top;
   // count is a multiple of 15, a decimator pair boundary, and the codes are
   // zero outside it.
 
-  logic [7:0] segment[NUM_BANDS][SEGMENT_MAX];
-  logic [7:0] segment_load[SEGMENT_MAX];
-  int unsigned segment_length[NUM_BANDS];
-  logic segment_pending[NUM_BANDS];
-  logic segment_active[NUM_BANDS];
-  longint unsigned segment_base[NUM_BANDS];
-  longint unsigned next_t = 0;
-  int unsigned until_strobe = 3;
-
-  initial begin
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      segment_length[band]  = 0;
-      segment_pending[band] = 1'b0;
-      segment_active[band]  = 1'b0;
-      segment_base[band]    = 0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      next_t <= 0;
-    end else if (fe_strobe[0]) begin
-      next_t <= next_t + 1;
-    end
-  end
-
-  always @(negedge clk) begin
-    until_strobe--;
-    if (until_strobe == 0) begin
-      until_strobe = 3;
-      fe_strobe = '1;
-      for (int band = 0; band < NUM_BANDS; band++) begin
-        if (segment_pending[band] && rst_n && next_t % PAIR_SAMPLES == 0) begin
-          segment_pending[band] = 1'b0;
-          segment_active[band]  = 1'b1;
-          segment_base[band]    = next_t;
-        end
-        if (segment_active[band] && rst_n && next_t >= segment_base[band] &&
-            next_t - segment_base[band] < segment_length[band]) begin
-          {fe_i[band], fe_q[band]} = segment[band][next_t-segment_base[band]];
-        end else begin
-          fe_i[band] = '0;
-          fe_q[band] = '0;
-        end
-      end
-    end else begin
-      fe_strobe = '0;
-    end
-  end
+  `include "tb_acq_source.svh"
 
   // ===========================================================================
   // APB
   // ===========================================================================
 
-  task automatic apb(input bit write, input logic [ADDR_W-1:0] address, input logic [31:0] data,
-                     input logic [3:0] strobes, output logic [31:0] value, output logic error);
-    int unsigned waits = 0;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = address;
-    pwdata = write ? data : '0;
-    pstrb = write ? strobes : 4'h0;
-    pprot = '0;
-    step();
-    penable = 1'b1;
-    forever begin
-      step();
-      if (seen_ready) begin
-        break;
-      end
-      waits++;
-      if (waits > TRANSFER_LIMIT) begin
-        $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
-      end
-    end
-    value = seen_data;
-    error = seen_error;
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
-
   task automatic acq_write(input logic [11:0] offset, input logic [31:0] data,
                            input logic expect_error = 1'b0);
     logic [31:0] unused;
     logic error;
-    apb(1'b1, ACQ_BASE | ADDR_W'(offset), data, 4'hF, unused, error);
+    apb(1'b1, ACQ_BASE | ADDR_W'(offset), data, unused, error);
     if (error !== expect_error) begin
       fail($sformatf(
            "write of %08h to %03h: error %0b, expected %0b", data, offset, error, expect_error));
@@ -186,7 +100,7 @@ module tb_acq_top;
 
   task automatic acq_read(input logic [11:0] offset, output logic [31:0] value);
     logic error;
-    apb(1'b0, ACQ_BASE | ADDR_W'(offset), '0, 4'h0, value, error);
+    apb(1'b0, ACQ_BASE | ADDR_W'(offset), '0, value, error);
     if (error) begin
       fail($sformatf("read of %03h got PSLVERR", offset));
     end
@@ -195,7 +109,7 @@ module tb_acq_top;
   task automatic global_write(input logic [ADDR_W-1:0] address, input logic [31:0] data);
     logic [31:0] unused;
     logic error;
-    apb(1'b1, address, data, 4'hF, unused, error);
+    apb(1'b1, address, data, unused, error);
     if (error) begin
       fail($sformatf("write of %08h to %05h got PSLVERR", data, address));
     end
@@ -228,90 +142,11 @@ module tb_acq_top;
   } candidate_t;
 
   candidate_t candidates[CANDIDATES_MAX];
-  longint unsigned t0_seen = 0;
   longint unsigned done_cycle = 0;
   longint laps[string];
   longint marks[string];
 
-  function automatic longint unsigned expected_t0(int band, longint offset);
-    if (offset == ZERO_T0) begin
-      return 0;
-    end
-    if (offset == SEEN_T0) begin
-      return t0_seen;
-    end
-    return segment_base[band] + longint'(offset);
-  endfunction
-
-  // Reads the oldest result and matches it to the candidate of its T0.
-  // Returns the index of that candidate, or -1.
-  task automatic check_result(input string label, input int count, output int chosen);
-    logic [31:0] status, main_power, second_power, hyp, second_hyp, t0_low, t0_high;
-    longint unsigned t0;
-    chosen = -1;
-
-    acq_read(RES_STATUS, status);
-    acq_read(RES_MAIN, main_power);
-    acq_read(RES_SECOND, second_power);
-    acq_read(RES_HYP, hyp);
-    acq_read(RES_SECOND_HYP, second_hyp);
-    acq_read(RES_T0_LO, t0_low);
-    acq_read(RES_T0_HI, t0_high);
-    t0 = {t0_high, t0_low};
-    t0_seen = t0;
-    $display(
-        "result %s: status %08h main %0d second %0d hyp %0d quarter %0b bin %0d second hyp %0d T0 %0d",
-        label, status, main_power, second_power, hyp[14:0], hyp[15], hyp[23:16], second_hyp[14:0],
-        t0);
-
-    for (int index = 0; index < count; index++) begin
-      if (t0 == expected_t0(candidates[index].band, candidates[index].t0_offset)) begin
-        chosen = index;
-        break;
-      end
-    end
-    if (chosen < 0) begin
-      fail($sformatf("%s: T0 %0d is none of the expected starts", label, t0));
-      return;
-    end
-
-    if ((status & candidates[chosen].status_mask) !==
-        (candidates[chosen].status & candidates[chosen].status_mask)) begin
-      fail($sformatf(
-           "%s: status %08h, expected %08h under mask %08h",
-           label,
-           status,
-           candidates[chosen].status,
-           candidates[chosen].status_mask
-           ));
-    end
-    if (candidates[chosen].exact != 0) begin
-      if (main_power !== candidates[chosen].main_power) begin
-        fail($sformatf(
-             "%s: main power %0d, expected %0d", label, main_power, candidates[chosen].main_power));
-      end
-      if (second_power !== candidates[chosen].second_power) begin
-        fail($sformatf(
-             "%s: second power %0d, expected %0d",
-             label,
-             second_power,
-             candidates[chosen].second_power
-             ));
-      end
-      if (hyp !== candidates[chosen].hyp) begin
-        fail($sformatf("%s: hypothesis word %08h, expected %08h", label, hyp, candidates[chosen].hyp
-             ));
-      end
-      if (second_hyp !== candidates[chosen].second_hyp) begin
-        fail($sformatf(
-             "%s: second hypothesis %0d, expected %0d",
-             label,
-             second_hyp,
-             candidates[chosen].second_hyp
-             ));
-      end
-    end
-  endtask
+  `include "tb_acq_result.svh"
 
   // ===========================================================================
   // ABORT sweep
@@ -329,7 +164,8 @@ module tb_acq_top;
                       int count);
     logic [31:0] value;
     logic [31:0] status;
-    logic [31:0] fields[7];
+    result_t own_result;
+    result_t second;
     logic [31:0] own_tag = {16'h0, candidates[0].status[31:16]};
     longint unsigned pushed;
     longint unsigned target;
@@ -363,7 +199,7 @@ module tb_acq_top;
           status[6:4] > (queued_tag >= 0 ? 2 : 1)) begin
         fail($sformatf("%s: ACQ_STATUS %08h after ABORT", label, status));
       end
-      check_result(label, count, chosen);
+      check_result(label, count, chosen, own_result);
       acq_write(CMD, CMD_POP);
       if (chosen == 1) begin
         ended++;
@@ -377,26 +213,19 @@ module tb_acq_top;
         own_seen = 1'b1;
         if (status[6:4] == 2) begin
           both++;
-          acq_read(RES_STATUS, fields[0]);
-          acq_read(RES_MAIN, fields[1]);
-          acq_read(RES_SECOND, fields[2]);
-          acq_read(RES_HYP, fields[3]);
-          acq_read(RES_SECOND_HYP, fields[4]);
-          acq_read(RES_T0_LO, fields[5]);
-          acq_read(RES_T0_HI, fields[6]);
+          read_result(second);
           value = {16'(queued_tag), candidates[1].status[15:0]};
-          if (fields[0] !== value || {fields[1], fields[2], fields[3], fields[4], fields[5],
-                                      fields[6]} !== '0) begin
+          if (second.status !== value || {second.main_power, second.second_power, second.hyp,
+                                          second.second_hyp, second.t0} !== '0) begin
             fail($sformatf(
-                 "%s: second result %08h %0d %0d %08h %08h %08h%08h, expected %08h and zeros",
+                 "%s: second result %08h %0d %0d %08h %08h %016h, expected %08h and zeros",
                  label,
-                 fields[0],
-                 fields[1],
-                 fields[2],
-                 fields[3],
-                 fields[4],
-                 fields[6],
-                 fields[5],
+                 second.status,
+                 second.main_power,
+                 second.second_power,
+                 second.hyp,
+                 second.second_hyp,
+                 second.t0,
                  value
                  ));
           end
@@ -435,6 +264,7 @@ module tb_acq_top;
     int candidate_count;
     int queued_tag;
     int chosen;
+    result_t result;
 
     handle = $fopen(path, "r");
     if (handle == 0) begin
@@ -473,16 +303,7 @@ module tb_acq_top;
 
         "load": begin
           void'($sscanf(line, "%s %d %d %s", command, band, length, file));
-          if (length > SEGMENT_MAX) begin
-            $fatal(1, "segment of %0d samples is longer than %0d", length, SEGMENT_MAX);
-          end
-          segment_active[band] = 1'b0;
-          segment_pending[band] = 1'b0;
-          segment_load = segment[band];
-          $readmemh({test_dir, "/", file}, segment_load, 0, int'(length) - 1);
-          segment[band] = segment_load;
-          segment_length[band] = int'(length);
-          segment_pending[band] = 1'b1;
+          load_segment(band, length, {test_dir, "/", file});
           while (segment_pending[band]) begin
             step();
           end
@@ -490,40 +311,14 @@ module tb_acq_top;
 
         "write": begin
           void'($sscanf(line, "%s %h %h %h %d", command, start, data, strobes, expect_error));
-          apb(1'b1, ACQ_BASE | ADDR_W'(start), data, strobes, rdata, error);
-          if (error !== expect_error) begin
-            fail($sformatf(
-                 "line %0d: write of %08h to %03h, error %0b, expected %0b",
-                 number,
-                 data,
-                 start,
-                 error,
-                 expect_error
-                 ));
-          end
+          apb(1'b1, ACQ_BASE | ADDR_W'(start), data, rdata, error, strobes);
+          check_write(number, start, data, error, expect_error);
         end
 
         "read": begin
           void'($sscanf(line, "%s %h %h %h %d", command, start, value, mask, expect_error));
-          apb(1'b0, ACQ_BASE | ADDR_W'(start), '0, 4'h0, rdata, error);
-          if (error !== expect_error) begin
-            fail($sformatf(
-                 "line %0d: read of %03h, error %0b, expected %0b",
-                 number,
-                 start,
-                 error,
-                 expect_error
-                 ));
-          end else if ((rdata & mask) !== (value & mask)) begin
-            fail($sformatf(
-                 "line %0d: read of %03h gave %08h, expected %08h under mask %08h",
-                 number,
-                 start,
-                 rdata,
-                 value,
-                 mask
-                 ));
-          end
+          apb(1'b0, ACQ_BASE | ADDR_W'(start), '0, rdata, error);
+          check_read(number, start, rdata, error, value, mask, expect_error);
         end
 
         "poll": begin
@@ -568,20 +363,7 @@ module tb_acq_top;
 
         "snap_t0": begin
           void'($sscanf(line, "%s %d %d", command, band, start));
-          acq_read(SNAP_T0_LO, value);
-          acq_read(SNAP_T0_HI, data);
-          if ({data, value} !== expected_t0(int'(band), start)) begin
-            fail($sformatf(
-                 "line %0d: snapshot T0 %0d, expected %0d",
-                 number,
-                 {
-                   data, value
-                 },
-                 expected_t0(
-                     int'(band), start
-                 )
-                 ));
-          end
+          check_snap_t0(number, band, start);
         end
 
         "mark": begin
@@ -635,7 +417,7 @@ module tb_acq_top;
 
         "result": begin
           void'($sscanf(line, "%s %s %d", command, name, candidate_count));
-          check_result(name, candidate_count, chosen);
+          check_result(name, candidate_count, chosen, result);
         end
 
         default: begin

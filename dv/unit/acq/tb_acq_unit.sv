@@ -175,70 +175,10 @@ module tb_acq_unit #(
   // whose sample count is a multiple of 15 (a decimator pair boundary), so the
   // model can place the capture relative to the segment's first sample.
 
-  logic [7:0] segment[NUM_BANDS][SEGMENT_MAX];
+  `include "tb_acq_source.svh"
 
-  // Memory files are read into a whole array and copied, because Verilator
-  // refuses $readmemh into one band of a two-dimensional array.
-  logic [7:0] segment_load[SEGMENT_MAX];
+  // Code memory files are copied in whole for the same reason as the segments
   logic [CODE_WORD_W-1:0] code_load[1 << CODE_ADDR_W];
-  int unsigned segment_length[NUM_BANDS];
-  logic segment_pending[NUM_BANDS];
-  logic segment_active[NUM_BANDS];
-  longint unsigned segment_base[NUM_BANDS];
-
-  longint unsigned next_t = 0;
-  int unsigned until_strobe = 3;
-  int unsigned strobes = 0;
-  int unsigned gap_every = 0;
-  int unsigned gap_cycles = 0;
-
-  initial begin
-    for (int band = 0; band < NUM_BANDS; band++) begin
-      segment_length[band]  = 0;
-      segment_pending[band] = 1'b0;
-      segment_active[band]  = 1'b0;
-      segment_base[band]    = 0;
-    end
-  end
-
-  // Ticks are counted as the front end counts them
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      next_t <= 0;
-    end else if (fe_strobe[0]) begin
-      next_t <= next_t + 1;
-    end
-  end
-
-  // Every gap_every-th strobe is followed by gap_cycles more cycles, a gap
-  // the front end must take as legal
-  always @(negedge clk) begin
-    until_strobe--;
-    if (until_strobe == 0) begin
-      strobes++;
-      until_strobe = 3;
-      if (gap_every != 0 && strobes % gap_every == 0) begin
-        until_strobe += gap_cycles;
-      end
-      fe_strobe = '1;
-      for (int band = 0; band < NUM_BANDS; band++) begin
-        if (segment_pending[band] && rst_n && next_t % PAIR_SAMPLES == 0) begin
-          segment_pending[band] = 1'b0;
-          segment_active[band]  = 1'b1;
-          segment_base[band]    = next_t;
-        end
-        if (segment_active[band] && rst_n && next_t >= segment_base[band] &&
-            next_t - segment_base[band] < segment_length[band]) begin
-          {fe_i[band], fe_q[band]} = segment[band][next_t-segment_base[band]];
-        end else begin
-          fe_i[band] = '0;
-          fe_q[band] = '0;
-        end
-      end
-    end else begin
-      fe_strobe = '0;
-    end
-  end
 
   // ===========================================================================
   // Event counters
@@ -317,7 +257,7 @@ module tb_acq_unit #(
     strb_drive = '0;
   endtask
 
-  task automatic read_register(input logic [11:0] offset, output logic [31:0] value);
+  task automatic acq_read(input logic [11:0] offset, output logic [31:0] value);
     logic err;
     bus(1'b0, offset, '0, 4'h0, value, err);
     if (err) begin
@@ -373,7 +313,6 @@ module tb_acq_unit #(
   int unsigned done_base = 0;
   int unsigned full_base = 0;
 
-  longint unsigned t0_seen = 0;
   longint laps[string];
   longint marks[string];
 
@@ -445,118 +384,40 @@ module tb_acq_unit #(
     end
   endtask
 
-  // Offsets from the segment start, SEEN_T0 for the T0 of the last result read and
-  // ZERO_T0 for zero
-  function automatic longint unsigned expected_t0(int band, longint offset);
-    if (offset == ZERO_T0) begin
-      return 0;
-    end
-    if (offset == SEEN_T0) begin
-      return t0_seen;
-    end
-    return segment_base[band] + longint'(offset);
-  endfunction
+  `include "tb_acq_result.svh"
 
-  task automatic check_result(string label, int count);
-    logic [31:0] status, main_power, second_power, hyp, second_hyp, t0_low, t0_high;
-    longint unsigned t0;
-    int chosen = -1;
-
-    read_register(RES_STATUS, status);
-    read_register(RES_MAIN, main_power);
-    read_register(RES_SECOND, second_power);
-    read_register(RES_HYP, hyp);
-    read_register(RES_SECOND_HYP, second_hyp);
-    read_register(RES_T0_LO, t0_low);
-    read_register(RES_T0_HI, t0_high);
-    t0 = {t0_high, t0_low};
-    t0_seen = t0;
-    $display("result %s: status %08h main %0d second %0d hyp %0d bin %0d second hyp %0d T0 %0d",
-             label, status, main_power, second_power, hyp[14:0], hyp[23:16], second_hyp[14:0], t0);
-
-    for (int index = 0; index < count; index++) begin
-      if (t0 == expected_t0(candidates[index].band, candidates[index].t0_offset)) begin
-        chosen = index;
-        break;
-      end
-    end
-    if (chosen < 0) begin
-      fail($sformatf(
-           "%s: T0 %0d is none of the expected starts after sample %0d",
-           label,
-           t0,
-           segment_base[candidates[0].band]
-           ));
-      return;
-    end
-
-    if ((status & candidates[chosen].status_mask) !==
-        (candidates[chosen].status & candidates[chosen].status_mask)) begin
-      fail($sformatf(
-           "%s: status %08h, expected %08h under mask %08h",
-           label,
-           status,
-           candidates[chosen].status,
-           candidates[chosen].status_mask
-           ));
-    end
-    if (candidates[chosen].exact != 0) begin
-      if (main_power !== candidates[chosen].main_power) begin
-        fail($sformatf(
-             "%s: main power %0d, expected %0d", label, main_power, candidates[chosen].main_power));
-      end
-      if (second_power !== candidates[chosen].second_power) begin
-        fail($sformatf(
-             "%s: second power %0d, expected %0d",
-             label,
-             second_power,
-             candidates[chosen].second_power
-             ));
-      end
-      if (hyp !== candidates[chosen].hyp) begin
-        fail($sformatf(
-             "%s: hypothesis and bin %08h, expected %08h", label, hyp, candidates[chosen].hyp));
-      end
-      if (second_hyp !== candidates[chosen].second_hyp) begin
-        fail($sformatf(
-             "%s: second hypothesis %0d, expected %0d",
-             label,
-             second_hyp,
-             candidates[chosen].second_hyp
-             ));
-      end
-    end
-    if (candidates[chosen].truth != TRUTH_NONE) begin
-      judge(label, candidates[chosen], status, main_power, second_power, hyp);
+  // A result with a known truth also counts toward the detection figures
+  task automatic check_judged(string label, int count);
+    result_t result;
+    int chosen;
+    check_result(label, count, chosen, result);
+    if (chosen >= 0 && candidates[chosen].truth != TRUTH_NONE) begin
+      judge(label, candidates[chosen], result.status, result.main_power, result.second_power,
+            result.hyp);
     end
   endtask
 
   // Pops the oldest result if there is one. It must be its tag's own result or
   // its ABORTED form, and tags come in push order, each at most once.
   task automatic pop_checked(int number);
-    logic [31:0] value, status, main_power, second_power, hyp, second_hyp, t0_low, t0_high;
+    logic [31:0] value;
+    result_t result;
     logic [31:0] aborted_status;
     logic err;
     int tag;
 
-    read_register(STATUS, value);
+    acq_read(STATUS, value);
     if (value[6:4] == 0) begin
       return;
     end
-    read_register(RES_STATUS, status);
-    read_register(RES_MAIN, main_power);
-    read_register(RES_SECOND, second_power);
-    read_register(RES_HYP, hyp);
-    read_register(RES_SECOND_HYP, second_hyp);
-    read_register(RES_T0_LO, t0_low);
-    read_register(RES_T0_HI, t0_high);
+    read_result(result);
     bus(1'b1, CMD, 32'h4, 4'hF, value, err);
     if (err) begin
       fail($sformatf("line %0d: POP refused with a result held", number));
     end
     popped++;
 
-    tag = int'(status[31:16]);
+    tag = int'(result.status[31:16]);
     if (!by_tag.exists(tag)) begin
       fail($sformatf("line %0d: result of tag %0d, never pushed", number, tag));
       return;
@@ -566,26 +427,27 @@ module tb_acq_unit #(
     end
     last_tag = tag;
     aborted_status = {by_tag[tag].status[31:3], 3'b101};
-    if (status[2]) begin
+    if (result.status[2]) begin
       aborted_results++;
-      if ({status, main_power, second_power, hyp, second_hyp, t0_low, t0_high} !==
-          {aborted_status, 192'h0}) begin
+      if ({result.status, result.main_power, result.second_power, result.hyp, result.second_hyp,
+           result.t0} !== {aborted_status, 192'h0}) begin
         fail($sformatf(
-             "line %0d: ABORTED result of tag %0d is %08h %0d %0d %08h %08h %08h%08h",
+             "line %0d: ABORTED result of tag %0d is %08h %0d %0d %08h %08h %016h",
              number,
              tag,
-             status,
-             main_power,
-             second_power,
-             hyp,
-             second_hyp,
-             t0_high,
-             t0_low
+             result.status,
+             result.main_power,
+             result.second_power,
+             result.hyp,
+             result.second_hyp,
+             result.t0
              ));
       end
     end else begin
       own_results++;
-      if ({status, main_power, second_power, hyp, second_hyp} !== {
+      if ({
+          result.status, result.main_power, result.second_power, result.hyp, result.second_hyp
+      } !== {
           by_tag[tag].status,
           by_tag[tag].main_power,
           by_tag[tag].second_power,
@@ -596,11 +458,11 @@ module tb_acq_unit #(
              "line %0d: result of tag %0d is %08h %0d %0d %08h %08h, expected %08h %0d %0d %08h %08h",
              number,
              tag,
-             status,
-             main_power,
-             second_power,
-             hyp,
-             second_hyp,
+             result.status,
+             result.main_power,
+             result.second_power,
+             result.hyp,
+             result.second_hyp,
              by_tag[tag].status,
              by_tag[tag].main_power,
              by_tag[tag].second_power,
@@ -678,16 +540,7 @@ module tb_acq_unit #(
 
         "load": begin
           void'($sscanf(line, "%s %d %d %s", command, band, length, file));
-          if (length > SEGMENT_MAX) begin
-            $fatal(1, "segment of %0d samples is longer than %0d", length, SEGMENT_MAX);
-          end
-          segment_active[band] = 1'b0;
-          segment_pending[band] = 1'b0;
-          segment_load = segment[band];
-          $readmemh({test_dir, "/", file}, segment_load, 0, int'(length) - 1);
-          segment[band] = segment_load;
-          segment_length[band] = int'(length);
-          segment_pending[band] = 1'b1;
+          load_segment(band, length, {test_dir, "/", file});
           while (segment_pending[band]) @(posedge clk);
         end
 
@@ -706,35 +559,13 @@ module tb_acq_unit #(
         "write": begin
           void'($sscanf(line, "%s %h %h %h %d", command, start, data, strb, expect_err));
           bus(1'b1, 12'(start), data, strb, rdata, err);
-          if (err !== expect_err) begin
-            fail($sformatf(
-                 "line %0d: write of %08h to %03h, error %0b, expected %0b",
-                 number,
-                 data,
-                 start,
-                 err,
-                 expect_err
-                 ));
-          end
+          check_write(number, start, data, err, expect_err);
         end
 
         "read": begin
           void'($sscanf(line, "%s %h %h %h %d", command, start, value, mask, expect_err));
           bus(1'b0, 12'(start), '0, 4'h0, rdata, err);
-          if (err !== expect_err) begin
-            fail($sformatf(
-                 "line %0d: read of %03h, error %0b, expected %0b", number, start, err, expect_err
-                 ));
-          end else if ((rdata & mask) !== (value & mask)) begin
-            fail($sformatf(
-                 "line %0d: read of %03h gave %08h, expected %08h under mask %08h",
-                 number,
-                 start,
-                 rdata,
-                 value,
-                 mask
-                 ));
-          end
+          check_read(number, start, rdata, err, value, mask, expect_err);
         end
 
         "poll": begin
@@ -791,20 +622,7 @@ module tb_acq_unit #(
 
         "snap_t0": begin
           void'($sscanf(line, "%s %d %d", command, band, start));
-          read_register(SNAP_T0_LO, value);
-          read_register(SNAP_T0_HI, data);
-          if ({data, value} !== expected_t0(int'(band), start)) begin
-            fail($sformatf(
-                 "line %0d: snapshot T0 %0d, expected %0d",
-                 number,
-                 {
-                   data, value
-                 },
-                 expected_t0(
-                     int'(band), start
-                 )
-                 ));
-          end
+          check_snap_t0(number, band, start);
         end
 
         // Ends whatever runs and empties both queues, so that a failed step
@@ -813,7 +631,7 @@ module tb_acq_unit #(
           bus(1'b1, CMD, 32'h2, 4'hF, rdata, err);
           repeat (100) @(posedge clk);
           forever begin
-            read_register(STATUS, value);
+            acq_read(STATUS, value);
             if (value[6:4] == 0) begin
               break;
             end
@@ -833,19 +651,19 @@ module tb_acq_unit #(
             repeat (laps[name] + offset) @(posedge clk);
             bus(1'b1, CMD, 32'h2, 4'hF, rdata, err);
             repeat (200) @(posedge clk);
-            read_register(STATUS, value);
+            acq_read(STATUS, value);
             if (value[8:4] != 5'h01) begin
               fail($sformatf(
                    "ABORT %0d cycles after the end: status %08h, one result expected", offset, value
                    ));
             end
-            read_register(RES_STATUS, data);
+            acq_read(RES_STATUS, data);
             if (data[2]) begin
               ended++;
             end else begin
               own++;
             end
-            check_result($sformatf("%s_abort_%0d", name, offset), candidate_count);
+            check_judged($sformatf("%s_abort_%0d", name, offset), candidate_count);
             bus(1'b1, CMD, 32'h4, 4'hF, rdata, err);
           end
           done_seen = done_count;
@@ -898,7 +716,7 @@ module tb_acq_unit #(
           void'($sscanf(line, "%s %d", command, limit));
           count = 0;
           forever begin
-            read_register(STATUS, value);
+            acq_read(STATUS, value);
             if (value[8] == 1'b0 && value[2:0] == 0) begin
               break;
             end
@@ -992,7 +810,7 @@ module tb_acq_unit #(
 
         "result": begin
           void'($sscanf(line, "%s %s %d", command, name, candidate_count));
-          check_result(name, candidate_count);
+          check_judged(name, candidate_count);
         end
 
         "summary": begin
