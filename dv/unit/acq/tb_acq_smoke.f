@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/dwk_pkg.sv
 rtl/if/dwk_time_if.sv
 rtl/if/dwk_bus_if.sv

@@ -19,27 +19,7 @@ module tb_acq_smoke;
   // Clock, reset and watchdog
   // ===========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int unsigned errors = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors >= 20) begin
-      $fatal(1, "stopped after %0d errors", errors);
-    end
-  endfunction
+  `include "tb_unit.svh"
 
   // ===========================================================================
   // Design under test
@@ -931,10 +911,7 @@ module tb_acq_smoke;
     if (done_pulses != 36 || full_pulses != 1) begin
       fail($sformatf("%0d ACQ_DONE and %0d ACQ_QUEUE_FULL pulses", done_pulses, full_pulses));
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -571,10 +571,7 @@ module tb_code;
       fail("the cases exercised too little");
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

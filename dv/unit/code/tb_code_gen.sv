@@ -30,27 +30,7 @@ module tb_code_gen;
   // Clock, reset and watchdog
   // ===========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int unsigned errors = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors >= 20) begin
-      $fatal(1, "stopped after %0d errors", errors);
-    end
-  endfunction
+  `include "tb_unit.svh"
 
   // ===========================================================================
   // Design
@@ -220,10 +200,7 @@ module tb_code_gen;
       run_code(folder, CODE_NAMES[code], code == 0);
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -789,10 +789,7 @@ module tb_code_sram;
     end
     $display("%0d fill reads, %0d single and %0d double error pulses", fill_reads, single_pulses,
              double_pulses);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit
 +incdir+dv/unit/code
 rtl/dwk_pkg.sv
 rtl/if/dwk_time_if.sv

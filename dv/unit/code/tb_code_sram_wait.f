@@ -1,3 +1,4 @@
++incdir+dv/unit
 rtl/dwk_pkg.sv
 -f rtl/common/common.f
 -f rtl/common/checkers.f

@@ -23,27 +23,7 @@ module tb_code_sram_wait;
   // Clock, reset and watchdog
   // ===========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int unsigned errors = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors >= 20) begin
-      $fatal(1, "stopped after %0d errors", errors);
-    end
-  endfunction
+  `include "tb_unit.svh"
 
   // ===========================================================================
   // Design
@@ -267,12 +247,7 @@ module tb_code_sram_wait;
     end
     $display("%0d trials, %0d words delivered, worst window read wait %0d cycles (limit %0d)",
              trials, deliveries, worst, WAIT_LIMIT);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("test failed with %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

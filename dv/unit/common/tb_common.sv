@@ -30,29 +30,10 @@ module tb_common;
   // Clock, reset and watchdog
   // ===========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  `include "tb_unit.svh"
+
   logic traffic_done = 1'b0;
-  int unsigned cycle = 0;
-  int unsigned errors = 0;
   int unsigned resets = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors >= 20) begin
-      $fatal(1, "stopped after %0d errors", errors);
-    end
-  endfunction
 
   // Mid-traffic resets
   // Each reset lasts one to four cycles and starts at a random cycle, so it
@@ -408,12 +389,7 @@ module tb_common;
     require("sync 0 toggles", g_sync[0].toggles, 1_000);
     require("sync 1 toggles", g_sync[1].toggles, 1_000);
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -28,27 +28,7 @@ module tb_fe;
   // Clock, reset and watchdog
   // ===========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int unsigned errors = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors >= 20) begin
-      $fatal(1, "stopped after %0d errors", errors);
-    end
-  endfunction
+  `include "tb_unit.svh"
 
   // ===========================================================================
   // Design under test
@@ -618,10 +598,7 @@ module tb_fe;
     if (count_dec_outputs < 500 || count_dec_clamps < 20) begin
       fail("decimator cases not reached");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -45,27 +45,7 @@ module tb_nco;
   // Clock, reset and watchdog
   // ===========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int unsigned errors = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors >= 20) begin
-      $fatal(1, "stopped after %0d errors", errors);
-    end
-  endfunction
+  `include "tb_unit.svh"
 
   // ===========================================================================
   // Design under test
@@ -1049,10 +1029,7 @@ module tb_nco;
     $display("holds %0d, room limits %0d, resets %0d, first grants %0d, starts %0d", count_holds,
              count_room_limits, count_resets, count_first_grants, count_starts);
     repeat (10) @(posedge clk);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -37,27 +37,7 @@ module tb_trk #(
   // Clock, reset and watchdog
   // ===========================================================================
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int unsigned errors = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle >= CYCLE_LIMIT) begin
-      $fatal(1, "watchdog expired after %0d cycles", cycle);
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    $error("%s", message);
-    if (errors >= 20) begin
-      $fatal(1, "stopped after %0d errors", errors);
-    end
-  endfunction
+  `include "tb_unit.svh"
 
   // ===========================================================================
   // Unit under test
@@ -781,12 +761,7 @@ module tb_trk #(
         total_window_errors == 0) begin
       fail("the stimulus missed a directed case");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED with %0d errors", errors);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule
