@@ -10,13 +10,13 @@ SYNTH_THREADS ?= $(JOBS)
 
 # Every unit must show a timed path in the report
 SYNTH_BAND_UNITS := $(foreach band,0 1,$(foreach part,u_nco u_code u_corr,g_band[$(band)].u_band.$(part)))
-SYNTH_UNITS      := u_fe $(SYNTH_BAND_UNITS) u_trk u_acq u_tm u_regs outputs
+SYNTH_UNITS      := u_fe $(SYNTH_BAND_UNITS) u_trk u_acq u_tm u_regs outputs design
 
 # The acquisition engine alone, for its area and timing
 SYNTH_ACQ_DIR   := $(BUILD)/syn_acq
 SYNTH_ACQ_LIST  := rtl/acq/acq_unit.f
 SYNTH_ACQ_SDC   := syn/dwk_acq.sdc
-SYNTH_ACQ_UNITS := u_capture u_fill u_feed u_seq u_array u_power u_peak outputs
+SYNTH_ACQ_UNITS := u_capture u_fill u_feed u_seq u_array u_power u_peak outputs design
 
 .PHONY: synth synth-acq
 
@@ -48,7 +48,7 @@ synth-acq:
 	mkdir -p $(SYNTH_ACQ_DIR)
 	@start=$$(date +%s); \
 	if ! gatesyn tools/synth.tcl dwk_acq $(SYNTH_ACQ_LIST) $(SYNTH_ACQ_SDC) $(SYNTH_ACQ_DIR) \
-	    $(SYNTH_THREADS) "$(filter-out outputs,$(SYNTH_ACQ_UNITS))" \
+	    $(SYNTH_THREADS) "$(filter-out outputs design,$(SYNTH_ACQ_UNITS))" \
 	    > $(SYNTH_ACQ_DIR)/synth.out 2> $(SYNTH_ACQ_DIR)/synth.log; then \
 	  tail -n 20 $(SYNTH_ACQ_DIR)/synth.log >&2; \
 	  echo "synth-acq: gatesyn failed, see $(SYNTH_ACQ_DIR)/synth.log" >&2; exit 1; \

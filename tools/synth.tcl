@@ -59,4 +59,11 @@ puts $handle "== unit outputs"
 close $handle
 report_checks -to [all_outputs] >> $paths
 
+# Worst path of the whole design, so that a path ending outside every unit
+# is reported too
+set handle [open $paths a]
+puts $handle "== unit design"
+close $handle
+report_checks >> $paths
+
 write_netlist $out_dir/$top.v
