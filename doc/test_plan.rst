@@ -488,7 +488,8 @@ same machine.
 
 On the same machine at a low load, ``make coverage`` took 13 minutes with
 ``JOBS=8`` within a clean-clone run of ``.ci/run`` that took 34 minutes in
-all. A run with two jobs at a low load has not been taken.
+all. A clean-clone run of ``.ci/run`` pinned to two cores (``JOBS=2``) of
+the final test list took 92 minutes, of which ``make coverage`` took 27.
 
 A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the
