@@ -471,10 +471,10 @@ The results of ``make coverage`` are listed below.
      - Measured
    * - Line points of the RTL
      - 90 %
-     - 97.1 % (1,174 of 1,209)
+     - 97.1 % (1,181 of 1,216)
    * - Branch points of the RTL
      - 90 %
-     - 99.4 % (1,165 of 1,172)
+     - 99.4 % (1,173 of 1,180)
    * - Cover points reached
      - every one
      - 3 of 3
