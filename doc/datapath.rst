@@ -151,14 +151,16 @@ in the cycle its word is delivered, so it completes within 1 + 27 + 4 = 32
 cycles of the setup cycle. A write of CODE_HIGH completes in the cycle after
 its grant.
 
-A generator asks for one word at a time. It fetches word ``B`` into both its
-current word and its copy of the first word after the arm, then word
-``B + 1`` as its next word. When it enters word ``B + k`` it fetches
-``B + k + 1`` unless ``B + k`` is the last word of the code. At the wrap it
-takes the copy of word ``B`` and fetches ``B + 1`` again. A code of at most 64
-chips is fetched once. A word that arrives in the cycle in which the
-generator enters it is used at once. A word in flight when the channel is
-armed again is discarded. The window fill (three chips) waits for word ``B``.
+A generator asks for one word at a time. It holds the chip that enters its
+tap window next (interface specification, Section 8), and it enters a word
+when that chip does. It fetches word ``B`` into both its current word and its
+copy of the first word after the arm, then word ``B + 1`` as its next word.
+When it enters word ``B + k`` it fetches ``B + k + 1`` unless ``B + k`` is the
+last word of the code. At the wrap it takes the copy of word ``B`` and fetches
+``B + 1`` again. A code of at most 64 chips is fetched once. A word that
+arrives in the cycle in which the generator enters it is used at once. A word
+in flight when the channel is armed again is discarded. The window fill (three
+chips for the pilot, one for the data code) waits for word ``B``.
 
 A generator steps at most once per sample, so its steps are at least three
 cycles apart. Its request for the next word stands from the second cycle
@@ -227,6 +229,12 @@ A slew therefore moves the code by at most 1/8 chip per sample, never drives
 the increment below zero and never lets it reach one chip. A retarding slew
 can hold the code for a number of samples. The slew is carried across
 boundaries until ``X`` is zero. A start clears ``X`` and the pending slot.
+
+A stop or a restart at a boundary still moves a waiting slew into ``X``. On a
+channel that becomes IDLE, ``X`` runs down with the samples as in RUN, and
+SLEW[25] and CH_STATUS[8] read in progress until it is zero. On a channel that
+becomes ARMED, ``X`` is held until the start sample clears it, and they read
+in progress until then.
 
 3.4 Pending and Active Words
 ----------------------------
@@ -565,6 +573,12 @@ counters keep their values and no jump is made.
 
 6.8 Update Order and Budget
 ---------------------------
+
+The loops serve the requests in the order in which they arrive, and requests
+that arrive in the same cycle in channel order, band 0 first. A request that
+arrives while an earlier request of its channel waits joins that request. A
+request therefore waits behind at most one request of each other channel, in
+either band.
 
 One update reads the dump words through the band's dump read port, reading
 the status word first and again last. When the sequence number has changed,

@@ -19,7 +19,9 @@ channels and loops is specified in the datapath specification
 
 Cycles are counted at rising edges of ``clk``. Cycle ``j`` is the clock period
 that follows edge ``j``. An input is sampled at an edge, and a registered
-output changes just after an edge.
+output changes just after an edge. An APB transfer completes at the edge that
+samples PREADY high. A transfer completed in cycle ``c`` has PREADY high in
+cycle ``c`` and completes at edge ``c + 1``.
 
 2. Ports
 ========
@@ -74,17 +76,21 @@ The slave implements AMBA APB4. Registers held in the register unit complete
 with no wait state. Forwarded registers (Section 4.3 to 4.5) complete within
 32 cycles, and PREADY is then driven in the cycle in which the owning unit
 answers. PSLVERR is returned, and the access has no effect, for an unmapped
-address (including band 1 in build S), a write to a read-only register, a locked staging register, a
-command register (COMMIT, SLEW, EPOCH_CTRL, PPS_CTRL) written with ``pstrb``
-other than 0xF, and the cases named in the register tables. Reads of unmapped
-addresses return zero, and a read of a write-only register (COMMIT, ACQ_CMD,
-CODE_CLEAR) returns zero without an error. Every register resets to zero
-unless its table says otherwise, and IRQ_ENABLE stores one bit per cause
-(bits 20:0). Byte
-strobes are honoured on every read-write register, and staging bits outside
-the defined fields are not stored and read as zero. A register read returns
-the value of the APB setup cycle. In build S the band-1 registers of the
-global block (DUMP_READY_1, LOCK_LOSS_1) are unmapped.
+address (including band 1 in build S), a write to a read-only register, a
+locked staging register, a command register (COMMIT, SLEW, EPOCH_CTRL,
+PPS_CTRL) written with ``pstrb`` other than 0xF, and the cases named in the
+register tables. Reads of unmapped addresses return zero, and a read of a
+write-only register (COMMIT, ACQ_CMD, CODE_CLEAR) returns zero without an
+error. Every register resets to zero unless its table says otherwise, and
+IRQ_ENABLE stores one bit per cause (bits 20:0). Byte strobes are honoured on
+every read-write and W1C register, so a W1C write clears only bits of the
+bytes it strobes. Bits outside the defined fields of a read-write register are
+not stored and read as zero, and those of a command register are ignored. A
+read of a register held in the register unit returns its value in the APB
+setup cycle. A read of a forwarded register returns its value in the cycle
+before PREADY, except CODE_STATUS, which returns the value of the setup cycle.
+In build S the band-1 registers of the global block (DUMP_READY_1,
+LOCK_LOSS_1) are unmapped.
 
 2.3 Timing Outputs
 ------------------
@@ -179,6 +185,10 @@ Offset  Name            Access  Description
                                 a loss of carrier or code lock
 0x044   LOCK_LOSS_1     W1C     The same for band 1
 ======  ==============  ======  ============================================
+
+Before the first tick after reset, TIME_LO and TIME_HI read 0, and STATUS
+reads 0 until a TIME_LO read. A TIME_LO read before that tick latches a cycle
+phase of 15.
 
 4.2 Interrupt Causes
 --------------------
@@ -349,10 +359,12 @@ PSLVERR and has no effect. Every commit ends: PENDING clears, COMMIT_DONE is
 set and COMMIT_STATUS holds the result. The staging registers are then
 unlocked.
 
-The commit first checks the whole staging set, also for an update, so the
-staging registers must still hold the channel's code fields. The checks and
-their bits in COMMIT_STATUS[23:16] are listed below. A commit that fails any
-check ends at once with result INVALID and COMMIT_ERR.
+The commit first checks the whole staging set, also for an update or a stop,
+so the staging registers must still hold the channel's code fields. Each check
+is made on the fields as written, whatever the other checks find, so bit 5 can
+be set beside bit 0, 1, 3 or 4. The checks and their bits in
+COMMIT_STATUS[23:16] are listed below. A commit that fails any check ends at
+once with result INVALID and COMMIT_ERR.
 
 ===  ==========================================================================
 Bit  Check
@@ -419,10 +431,12 @@ RUN       stop        Applied at the next boundary. The dump of that boundary
 A start time ``S`` is late when ``S < t + 16`` at the sample ``t`` at which
 the commit is applied. An ARMED channel starts at sample ``S``: that sample is
 its first, with the initial phases and words of the datapath specification
-(Section 3), and the channel is in RUN from it. After the commit is applied
-the loops copy the coefficients and the commit ends. A commit therefore ends
-within 1,100 cycles of being applied, or within one integration of a running
-channel plus 1,100 cycles.
+(Section 3), and the channel is in RUN from it. After the commit is applied,
+the loops copy the coefficients when they serve the channel's request, behind
+at most one request of each other channel of either band (datapath
+specification, Section 6.8), and the commit ends. A commit therefore ends
+within 1,100 cycles of being applied plus 1,000 cycles for each request served
+before it, at most 12,100 cycles in build S and 24,100 cycles in build D.
 
 4.5 Channel Window
 ------------------
@@ -445,16 +459,32 @@ Offset  Name           Access  Description
 0x10    CARRIER        RO      Active carrier word
 0x14    CODE_RATE      RO      Active code rate
 0x20    LOOP_STATUS    RO      [7:0] VE counter, [15:8] VL counter,
-                               [31:16] jump count
+                               [31:16] jumps since the last start
+                               (mod 2^16). A start or a stop clears
+                               the register
 0x24    CARRIER_LOCK   RO      Carrier lock metric ``M`` (signed)
 0x28    CODE_LOCK      RO      Code lock metric ``M``
-0x2C    UPDATES        RO      [15:0] updates served, [31:16] cycles taken by
-                               the last update
+0x2C    UPDATES        RO      [15:0] dump updates since the last start
+                               (mod 2^16), [31:16] cycles taken by the
+                               last update. A start or a stop clears
+                               the register
 ======  =============  ======  ===============================================
 
 A write to SLEW gets PSLVERR when a slew command is already pending, or when
 ``2 * |SLEW| > 256 * L`` for ``L`` of the channel's reference generator (a
-slew is at most half a code period).
+slew is at most half a code period). Until a start arms the channel after
+reset, ``L`` is taken as 0, so only a SLEW of 0 is accepted.
+
+Let edge ``k`` be the tick edge of a boundary sample. The words and flags
+that the boundary changes (CARRIER, CODE_RATE, SLEW and CH_STATUS[8]) change
+at edge ``k + 2``, and a pending command that moves into ``X`` (datapath
+specification, Section 3.3) leaves the pending slot at that edge. A read that
+completes at edge ``k + 4`` or later shows the change. A SLEW write that
+completes at edge ``k`` to ``k + 3`` still finds the slot full and gets
+PSLVERR, and one that completes at edge ``k + 4`` or later is taken. When the
+step of sample ``t`` empties ``X``, SLEW[25] and CH_STATUS[8] clear at edge
+``k' + 1``, where ``k'`` is the tick edge of sample ``t + 1``, so a read that
+completes at edge ``k' + 3`` or later shows the end of the slew.
 
 4.6 Dump Window
 ---------------
@@ -539,13 +569,15 @@ and takes the next sequence number, so the first epoch after reset is
 number 1 and EPOCH_SEQ reads the number of the latest epoch.
 ``E`` then advances by EPOCH_PERIOD, or the scheduler stops when the period is
 zero. STOP stops it. A write with ARM and STOP together stops the
-scheduler and then applies the ARM unless it is late, and a late ARM leaves a
-running schedule as it was. EPOCH_LO and EPOCH_HI read back the values
-written, and EPOCH_PERIOD is read at each advance.
+scheduler and then applies the ARM unless it is late. With ARM and STOP
+together, the STOP acts even when the ARM is late. A late ARM without STOP
+leaves a running schedule as it was. EPOCH_LO and EPOCH_HI read back the
+values written, and EPOCH_PERIOD is read at each advance.
 
 An ARM or STOP that completes at the tick edge of ``E`` acts before that
-tick, so ``E`` is not latched, unless the ARM is late and leaves the schedule
-as it was. One that completes at a later edge acts after the epoch is latched.
+tick, so ``E`` is not latched, unless it is a late ARM without STOP, which
+leaves the schedule as it was. One that completes at a later edge acts after
+the epoch is latched.
 
 On the epoch sample every channel of every band copies its state into its
 latch registers in the same cycle. The values are those of the epoch sample
@@ -563,7 +595,8 @@ H1       Epoch sample count, bits 31:0
 H2       Epoch sample count, bits 63:32
 R0       [31:16] epoch sequence number (bits 15:0), [12] band,
          [11:8] channel, [5:4] state, [1] code lock, [0] carrier lock
-R1       [31:16] reference epochs since the start (mod 2^16),
+R1       [31:16] reference epochs since the start (mod 2^16), each
+         counted on the generator that was the reference when it occurred,
          [13:0] reference chip index
 R2       Code fraction ``f``
 R3       Carrier cycle count ``cyc`` (signed)
@@ -614,8 +647,9 @@ tick.
 first edge at which the synchronizer input samples ``event_in`` high after
 sampling it low. The tag is the sample count ``t`` and cycle phase ``p`` of
 cycle ``j - 1``. Tags go to an event FIFO of eight entries. A tag that finds
-the FIFO full is dropped and EVENT_OVERFLOW is set. Consecutive edges need
-``event_in`` low for at least two edges in between.
+the FIFO full is dropped and EVENT_OVERFLOW is set. An event must hold
+``event_in`` high for at least two edges, and consecutive events need it low
+for at least two edges in between.
 
 The tag is written to the FIFO at edge ``j + 2``. An EVENT_LO pop that
 completes at that edge or earlier makes room for it in a full FIFO, and one
@@ -673,8 +707,7 @@ Offset       Name                Access  Description
 0x078        ACQ_RES_T0_HI       RO      T0 of the job's snapshot, bits 63:32
 ===========  ==================  ======  ========================================
 
-Job register bits outside the fields are not stored and read as zero. The
-result registers read zero while RESULTS is zero. ACQ_SNAP_T0_LO and
+The result registers read zero while RESULTS is zero. ACQ_SNAP_T0_LO and
 ACQ_SNAP_T0_HI read zero while SNAP_VALID is clear.
 
 A job names a band and a code of ``L`` chips at 1.023 Mcps, either a Gold code
@@ -835,16 +868,17 @@ the corrected word with fresh check bits is written back at the end of those
 three cycles, so the read and its write-back form a locked pair that no other
 access can enter.
 
-A memory-code generator fetches its first two words once its channel is
-armed and keeps a copy of the first word for the wrap. It fetches every further
-word when it enters the word before, so each fetch has at least 64 chips of
-slack, and it reads nothing once its channel has left RUN. Window accesses and
-generator fetches share one round robin (Section 2.5 of the datapath
-specification), so neither waits more than 27 cycles for its grant. A generator that
-steps into a word it has not received sets its CODE_UNDERRUN flag and
-CODE_UNDERRUN, which the design does not reach. Nothing is fetched during the
-clear, so a start of a memory code is refused until READY is set (Section
-4.4.1).
+A memory-code generator fetches its first two words once its channel is armed
+and keeps a copy of the first word for the wrap. A generator holds the chip
+that enters its tap window next, three chips ahead of the prompt for the pilot
+and one chip ahead for the data code. It fetches every further word when that
+chip enters the word before, so each fetch has at least 64 chips of slack, and
+it reads nothing once its channel has left RUN. Window accesses and generator
+fetches share one round robin (Section 2.5 of the datapath specification), so
+neither waits more than 27 cycles for its grant. A generator that steps into a
+word it has not received sets its CODE_UNDERRUN flag and CODE_UNDERRUN, which
+the design does not reach. Nothing is fetched during the clear, so a start of
+a memory code is refused until READY is set (Section 4.4.1).
 
 9. Ordering Rules
 =================
@@ -860,7 +894,7 @@ The outcome where requests meet on one address or resource is listed below.
    * - COMMIT against a boundary of a running channel
      - A commit completed on APB at least 8 cycles before the tick of a boundary sample is applied at that boundary. One completed in the tick cycle or after it is applied at the next. In between the order is free.
    * - Override or pending-word write against a boundary
-     - A write completed at least 32 cycles before the tick of the boundary sample is taken at that boundary, one completed in the tick cycle or after it at the next, in between either. The set is always taken whole. This holds for OVR_CARRIER, OVR_CODE and SLEW alike.
+     - A write completed at least 32 cycles before the tick of the boundary sample is taken at that boundary, one completed in the tick cycle or after it at the next, in between either. The set is always taken whole. This holds for OVR_CARRIER, OVR_CODE and SLEW alike. The pending slot of a command taken at a boundary is free for a SLEW write as given in Section 4.5.
    * - APB against the loops on the dump read port
      - APB first. The loops detect a torn read by the sequence number.
    * - Software slew against a bump-jump
@@ -902,7 +936,7 @@ The outcome where requests meet on one address or resource is listed below.
    * - PPS_CTRL.ARM against the tick of the armed ``S``
      - Completed at the tick edge, the new command replaces the armed one and no edge is produced for it. A late command is refused and the armed edge goes ahead. Completed at a later edge, the armed edge goes ahead and the new command waits for its own ``S``.
    * - EPOCH_CTRL ARM or STOP against the tick of ``E``
-     - Completed at the tick edge, the command acts first and ``E`` is not latched, unless the ARM is late. Completed at a later edge, ``E`` is latched first.
+     - Completed at the tick edge, the command acts first and ``E`` is not latched, unless it is a late ARM without STOP. Completed at a later edge, ``E`` is latched first.
    * - New PPS sample against a high pulse
      - The pulse ends with the new command, earlier or later than the first end. No PPS_RESIDUAL write and no PPS_FIRED.
    * - Event tag against an EVENT_LO pop of a full FIFO
