@@ -24,7 +24,7 @@ CHECKER_LISTS := rtl/checkers.f
 
 COMMON_LIST := rtl/common/common.f
 COMMON_CHECKERS := rtl/common/checkers.f
-COMMON_MODULES := dwk_ram_1p dwk_ram_2p dwk_sync dwk_fifo
+COMMON_MODULES := dwk_ram_1p dwk_ram_2p dwk_sync dwk_fifo dwk_reset_tree
 
 VERILATOR_WAIVERS := rtl/lint_waivers.vlt
 SLANG_WAIVERS := rtl/lint_waivers_slang.f

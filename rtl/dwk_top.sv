@@ -37,6 +37,27 @@ module dwk_top
 );
 
   // ===========================================================================
+  // Reset distribution
+  // ===========================================================================
+  localparam int unsigned RESET_FE = 0;
+  localparam int unsigned RESET_TRK = 1;
+  localparam int unsigned RESET_ACQ = 2;
+  localparam int unsigned RESET_TM = 3;
+  localparam int unsigned RESET_REGS = 4;
+  localparam int unsigned RESET_BAND = 5;
+  localparam int unsigned RESET_COPIES = RESET_BAND + NUM_BANDS;
+
+  logic [RESET_COPIES-1:0] unit_rst_n;
+
+  dwk_reset_tree #(
+      .COPIES(RESET_COPIES)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(unit_rst_n)
+  );
+
+  // ===========================================================================
   // Unit connections
   // ===========================================================================
   dwk_time_if #(.NUM_BANDS(NUM_BANDS)) time_bus ();
@@ -82,7 +103,7 @@ module dwk_top
       .NUM_BANDS(NUM_BANDS)
   ) u_fe (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n[RESET_FE]),
       .fe_strobe   (fe_strobe),
       .fe_i        (fe_i),
       .fe_q        (fe_q),
@@ -104,7 +125,7 @@ module dwk_top
         .NUM_CHANNELS(NUM_CHANNELS)
     ) u_band (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (unit_rst_n[RESET_BAND+b]),
         .time_in      (time_bus),
         .commit       (commit_bus),
         .loops        (loop_bus),
@@ -128,7 +149,7 @@ module dwk_top
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_trk (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RESET_TRK]),
       .commit   (commit_bus),
       .loops    (loop_bus),
       .regs     (loop_regs),
@@ -144,7 +165,7 @@ module dwk_top
       .NUM_CORRELATORS(NUM_CORRELATORS)
   ) u_acq (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n[RESET_ACQ]),
       .time_in       (time_bus),
       .dec           (dec_bus),
       .fill          (fill_bus),
@@ -161,7 +182,7 @@ module dwk_top
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_tm (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n[RESET_TM]),
       .time_in       (time_bus),
       .latch         (latch_bus),
       .regs          (tm_regs),
@@ -185,7 +206,7 @@ module dwk_top
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_regs (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (unit_rst_n[RESET_REGS]),
       .paddr         (paddr),
       .psel          (psel),
       .penable       (penable),

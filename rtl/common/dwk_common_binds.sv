@@ -35,3 +35,11 @@ bind dwk_ram_2p dwk_ram_2p_chk #(
     .read_en   (read_en),
     .read_addr (read_addr)
 );
+
+bind dwk_reset_tree dwk_reset_tree_chk #(
+    .COPIES(COPIES)
+) u_reset_tree_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .unit_rst_n(unit_rst_n)
+);

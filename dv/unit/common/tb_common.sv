@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_common.sv : testbench of the FIFO, RAM and synchronizer wrappers
+// tb_common.sv : testbench of the common wrappers
 // =============================================================================
 
 module tb_common;
@@ -25,6 +25,10 @@ module tb_common;
   localparam int unsigned SYNC_COUNT = 2;
   localparam int unsigned SYNC_STAGES[SYNC_COUNT] = '{2, 3};
   localparam logic SYNC_RESET_VALUE[SYNC_COUNT] = '{1'b0, 1'b1};
+
+  localparam int unsigned TREE_COPIES = 3;
+  localparam int unsigned TREE_VOTES = 3;
+  localparam int unsigned UPSET_ODDS = 40;
 
   // ===========================================================================
   // Clock, reset and watchdog
@@ -350,6 +354,84 @@ module tb_common;
   end
 
   // ===========================================================================
+  // Reset tree
+  // ===========================================================================
+  // Every output must be rst_n of two edges before. An upset inverts one
+  // register of a stage for the rest of a cycle, which the vote must hide.
+  // The force is released before the next edge, so the register still loads
+  // at that edge.
+  logic [TREE_COPIES-1:0] tree_rst_n;
+  logic [            1:0] rst_history;
+  int unsigned            tree_checks = 0;
+  int unsigned            tree_upsets = 0;
+
+  dwk_reset_tree #(
+      .COPIES(TREE_COPIES)
+  ) u_tree (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_rst_n(tree_rst_n)
+  );
+
+  always @(posedge clk) begin
+    if (cycle >= 2) begin
+      tree_checks++;
+      if (tree_rst_n !== {TREE_COPIES{rst_history[1]}}) begin
+        fail($sformatf("reset tree: copies %b, expected rst_n %0b of two edges before",
+                       tree_rst_n, rst_history[1]));
+      end
+    end
+    rst_history <= {rst_history[0], rst_n};
+  end
+
+  task automatic upset_root(int unsigned vote);
+    logic [TREE_VOTES-1:0] flipped;
+    flipped = u_tree.root_votes;
+    flipped[vote] = !flipped[vote];
+    force u_tree.root_votes = flipped;
+    @(negedge clk);
+    release u_tree.root_votes;
+  endtask
+
+  task automatic upset_copy(int unsigned copy, int unsigned vote);
+    logic [TREE_VOTES-1:0] flipped;
+    case (copy)
+      0: flipped = u_tree.g_copy[0].copy_votes;
+      1: flipped = u_tree.g_copy[1].copy_votes;
+      default: flipped = u_tree.g_copy[2].copy_votes;
+    endcase
+    flipped[vote] = !flipped[vote];
+    case (copy)
+      0: force u_tree.g_copy[0].copy_votes = flipped;
+      1: force u_tree.g_copy[1].copy_votes = flipped;
+      default: force u_tree.g_copy[2].copy_votes = flipped;
+    endcase
+    @(negedge clk);
+    case (copy)
+      0: release u_tree.g_copy[0].copy_votes;
+      1: release u_tree.g_copy[1].copy_votes;
+      default: release u_tree.g_copy[2].copy_votes;
+    endcase
+  endtask
+
+  // Upsets land just after an edge, on one register at a time
+  initial begin
+    repeat (4) @(posedge clk);
+    while (!traffic_done) begin
+      @(posedge clk);
+      #1;
+      if ($urandom_range(UPSET_ODDS - 1) == 0) begin
+        tree_upsets++;
+        if ($urandom_range(1) == 0) begin
+          upset_root($urandom_range(TREE_VOTES - 1));
+        end else begin
+          upset_copy($urandom_range(TREE_COPIES - 1), $urandom_range(TREE_VOTES - 1));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Run and summary
   // ===========================================================================
 
@@ -388,6 +470,8 @@ module tb_common;
     require("ram_2p collisions", ram_2p_collisions, 500);
     require("sync 0 toggles", g_sync[0].toggles, 1_000);
     require("sync 1 toggles", g_sync[1].toggles, 1_000);
+    require("reset tree checks", tree_checks, 30_000);
+    require("reset tree upsets", tree_upsets, 300);
 
     finish_test();
   end
