@@ -89,28 +89,28 @@ module dwk_code_chk
 
     // Start
     a_start_armed :
-    assert property (@(posedge clk) disable iff (!rst_n) start[channel] |-> armed)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start[channel] |-> armed)
     else $error("channel %0d started without an arm", channel);
 
     a_start_after_fill :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         start[channel] |-> since_arm >= COUNT_W'(FILL_CYCLES))
     else $error("channel %0d started before its window was filled", channel);
 
     a_start_not_arm :
-    assert property (@(posedge clk) disable iff (!rst_n) !(start[channel] && arm[channel]))
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(start[channel] && arm[channel]))
     else $error("channel %0d armed and started in one cycle", channel);
 
     // Configuration while running
     // The generators read their code fields straight from the configuration,
     // so these may change only with an arm or in the two cycles of a boundary.
     a_code_fields_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         steady |-> code_fields == code_fields_before)
     else $error("channel %0d code fields changed while running", channel);
 
     a_spacing_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         run |-> early >= 5'd1 && early <= 5'd16 && very_early >= 6'(early) && very_early <= 6'd32)
     else $error("channel %0d tap spacing %0d, %0d out of range", channel, early, very_early);
 
@@ -121,28 +121,28 @@ module dwk_code_chk
       assign value = $signed(replica[channel][tap]);
 
       a_replica_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
           value >= -REPLICA_MAX && value <= REPLICA_MAX)
       else $error("channel %0d tap %0d replica %0d beyond 24", channel, tap, value);
     end
 
     // Epochs
     a_pilot_epoch_at_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         pilot_epoch[channel] |-> pilot_chip[channel] == '0)
     else $error("channel %0d pilot epoch at chip %0d", channel, pilot_chip[channel]);
 
     a_data_epoch_at_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         data_epoch[channel] |-> data_chip[channel] == '0)
     else $error("channel %0d data epoch at chip %0d", channel, data_chip[channel]);
 
     a_epoch_on_tick :
-    assert property (@(posedge clk) disable iff (!rst_n) between_ticks |=> !epoch_rise)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) between_ticks |=> !epoch_rise)
     else $error("channel %0d epoch raised outside a tick", channel);
 
     a_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(outputs))
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(outputs))
     else $error("channel %0d code outputs unknown", channel);
   end
 

@@ -36,26 +36,26 @@ module dwk_code_ctrl_chk
   // Register bus
   // ===========================================================================
   a_ack_with_req :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |-> req)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ack |-> req)
   else $error("code register acknowledge without a request");
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ack |=> !ack)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ack |=> !ack)
   else $error("code register acknowledge held for two cycles");
 
   a_answer_time :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting < WAIT_W'(ANSWER_LIMIT))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waiting < WAIT_W'(ANSWER_LIMIT))
   else $error("code register access not answered within %0d cycles", ANSWER_LIMIT);
 
   a_one_array_access :
-  assert property (@(posedge clk) disable iff (!rst_n) served |-> !host_req)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) served |-> !host_req)
   else $error("window access asked the array twice");
 
   // ===========================================================================
   // Generators
   // ===========================================================================
   a_no_underrun :
-  assert property (@(posedge clk) disable iff (!rst_n) underrun == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) underrun == '0)
   else $error("memory code generator underrun %b", underrun);
 
 endmodule

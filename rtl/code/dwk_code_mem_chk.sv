@@ -23,12 +23,12 @@ module dwk_code_mem_chk
 );
 
   a_one_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_req |-> !in_flight)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fetch_req |-> !in_flight)
   else $error("memory code fetch asked while one is in flight");
 
   // The grant arrives one cycle after the arbiter took the request
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_grant |-> $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fetch_grant |-> $past(
       fetch_req && !fetch_grant
   ))
   else $error("memory code fetch granted without a request");
@@ -36,20 +36,20 @@ module dwk_code_mem_chk
   // A request left by a stop or by the previous arm is withdrawn before any
   // later grant can serve it
   a_withdrawn :
-  assert property (@(posedge clk) disable iff (!rst_n) load || !active |=> !fetch_req)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) load || !active |=> !fetch_req)
   else $error("memory code fetch still asked after an arm or a stop");
 
   a_valid_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> in_flight)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fetch_valid |-> in_flight)
   else $error("memory code word delivered with no fetch in flight");
 
   a_word_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       active && advance && !load |-> loaded && (!crossing || next_valid || arriving))
   else $error("memory code stepped into a word not yet received");
 
   a_index_plus :
-  assert property (@(posedge clk) disable iff (!rst_n) index_plus == index + 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) index_plus == index + 1'b1)
   else $error("memory code next index %0d out of step with index %0d", index_plus, index);
 
 endmodule

@@ -44,44 +44,44 @@ module dwk_code_window_chk
 
   // Fill
   a_no_step_while_filling :
-  assert property (@(posedge clk) disable iff (!rst_n) step |-> fill_count == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) step |-> fill_count == '0)
   else $error("code window stepped before its fill ended");
 
   a_step_on_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) step |-> tick)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) step |-> tick)
   else $error("code window stepped outside a tick");
 
   // Window entries
   for (genvar entry = 0; entry < WINDOW - 1; entry++) begin : g_valid_order
     a_valid_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         window_valid[entry] |-> window_valid[entry+1])
     else $error("code window entry %0d valid below an empty entry", entry);
   end
 
   a_prompt_filled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       armed && fill_count == '0 |-> &window_valid[WINDOW-1:CENTRE])
   else $error("code window prompt or later entry empty after the fill");
 
   // Chip and secondary indices
   a_prompt_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       armed && !arm && length != '0 |-> prompt_index < length)
   else $error("prompt chip index %0d not below length %0d", prompt_index, length);
 
   a_sec_index_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       armed && !arm && sec_length != '0 |-> sec_index < sec_length)
   else $error("secondary index %0d not below length %0d", sec_index, sec_length);
 
   // Epoch flag
   a_epoch_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch |-> prompt_index == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) epoch |-> prompt_index == '0)
   else $error("code epoch flagged at chip index %0d", prompt_index);
 
   a_epoch_held :
-  assert property (@(posedge clk) disable iff (!rst_n) between_ticks |=> $stable(presented))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) between_ticks |=> $stable(presented))
   else $error("code epoch or chip index changed outside a tick");
 
 endmodule

@@ -70,43 +70,47 @@ module dwk_fifo_chk #(
 
   // Handshake
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) level == FULL_LEVEL |-> !push_ready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) level == FULL_LEVEL |-> !push_ready)
   else $error("FIFO ready while full");
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) level == '0 |-> !pop_valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) level == '0 |-> !pop_valid)
   else $error("FIFO valid while empty");
 
   // disable iff reads rst_n after the edge, so at the edge that ends reset
   // these two also test the sampled rst_n.
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && level != FULL_LEVEL |-> push_ready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && level != FULL_LEVEL |-> push_ready)
   else $error("FIFO not ready with room left");
 
   a_valid_when_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && level != '0 |-> pop_valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && level != '0 |-> pop_valid)
   else $error("FIFO not valid with data held");
 
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_stall |=> pop_valid && $stable(pop_data))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop_stall |=> pop_valid && $stable(
+      pop_data
+  ))
   else $error("FIFO output changed while stalled");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_ready, pop_valid, level}))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {push_ready, pop_valid, level}
+  ))
   else $error("FIFO control unknown");
 
   // Level
   a_level_range :
-  assert property (@(posedge clk) disable iff (!rst_n) level <= FULL_LEVEL)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) level <= FULL_LEVEL)
   else $error("FIFO level %0d above depth", level);
 
   a_level_count :
-  assert property (@(posedge clk) disable iff (!rst_n) level == expected_count)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) level == expected_count)
   else $error("FIFO level %0d, expected %0d", level, expected_count);
 
   // Order
   a_pop_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |-> pop_data == expected_word)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop_fire |-> pop_data == expected_word)
   else $error("FIFO popped %0h, expected %0h", pop_data, expected_word);
 
 endmodule

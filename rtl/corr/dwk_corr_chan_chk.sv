@@ -38,7 +38,7 @@ module dwk_corr_chan_chk
   // Epoch compare
   // ===========================================================================
   a_epochs_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) epoch_seen |-> epochs_last == epochs_done)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) epoch_seen |-> epochs_last == epochs_done)
   else $error("epoch compare registered ahead differs from the current count");
 
   // ===========================================================================
@@ -47,7 +47,7 @@ module dwk_corr_chan_chk
   // The copy reads the accumulators after the last add of the previous
   // sample, so only the first add of the boundary sample may meet it
   a_copy_after_adds :
-  assert property (@(posedge clk) disable iff (!rst_n) dump_copy |-> written == '0 || written == STEPS'(1))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_copy |-> written == '0 || written == STEPS'(1))
   else $error("dump copy meets an add of the previous sample");
 
   // ===========================================================================
@@ -89,7 +89,7 @@ module dwk_corr_chan_chk
   else $error("measurement latch changed without a capture");
 
   a_capture_pad :
-  assert property (@(posedge clk) disable iff (!rst_n) latched_pad == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) latched_pad == '0)
   else $error("measurement latch padding %h is not zero", latched_pad);
 
 endmodule

@@ -31,21 +31,21 @@ module dwk_fe_acq_chk
 
   // Decimator
   a_position_range :
-  assert property (@(posedge clk) disable iff (!rst_n) position < 4'd15)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) position < 4'd15)
   else $error("decimator position %0d out of range", position);
 
   a_output_after_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> $past(tick))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dec_valid |-> $past(tick))
   else $error("decimator output without a tick");
 
   a_outputs_alternate :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && dec_valid && $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && dec_valid && $past(
       rst_n, 1
   ) |-> dec_first != last_first)
   else $error("decimator outputs A and B out of turn");
 
   a_pair_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
                    dec_valid && !dec_first |-> dec_t_first == $past(
       dec_t_first
   ))
@@ -53,19 +53,19 @@ module dwk_fe_acq_chk
 
   // Histograms
   a_ack_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_ack |-> hist_req)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hist_ack |-> hist_req)
   else $error("histogram answer without a request");
 
   a_ack_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_ack |=> !hist_ack)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hist_ack |=> !hist_ack)
   else $error("histogram answer held");
 
   a_window_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_running |-> hist_remaining != '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hist_running |-> hist_remaining != '0)
   else $error("histogram window running with nothing left");
 
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) hist_ready |=> !hist_ready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hist_ready |=> !hist_ready)
   else $error("HIST_READY longer than one cycle");
 
 endmodule

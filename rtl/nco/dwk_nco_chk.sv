@@ -98,36 +98,36 @@ module dwk_nco_chk
   else $error("loop write granted during reset");
 
   a_grant_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_gnt |-> wr_req)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wr_gnt |-> wr_req)
   else $error("loop write granted without a request");
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
                    was_waiting |-> wr_req && payload == last_payload)
   else $error("loop write request dropped or changed before its grant");
 
   a_channel_range :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req |-> 32'(wr_channel) < NUM_CHANNELS)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wr_req |-> 32'(wr_channel) < NUM_CHANNELS)
   else $error("loop write to channel %0d", wr_channel);
 
   // Sample tick
   a_tick_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) tick && rst_n |=> !tick ##1 !tick)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tick && rst_n |=> !tick ##1 !tick)
   else $error("ticks closer than three cycles");
 
   // Aiding multiplier and rate clamp
   a_aid_carrier :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
                    product_ready |-> aid_carrier == carrier_multiplied)
   else $error("aiding result for carrier %0d, issued %0d", aid_carrier, carrier_multiplied);
 
   a_aid_term :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
                    product_ready |-> longint'(aid_term) == expected_term)
   else $error("aiding term %0d, expected %0d", $sampled(aid_term), $sampled(expected_term));
 
   a_rate_clamp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
                    rate_valid |-> longint'(rate) == clamped_rate[CLAMP_STAGES-1])
   else
     $error("code rate %0h, expected %0h", $sampled(rate), $sampled(clamped_rate[CLAMP_STAGES-1]));

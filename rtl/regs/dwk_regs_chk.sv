@@ -23,10 +23,10 @@ module dwk_regs_chk
     // Forwarding
     input logic [2*NUM_BANDS+3:0] forward_req,
     input logic [2*NUM_BANDS+3:0] forward_ack,
-    input logic [APB_ADDR_W-1:0] forward_addr,
-    input logic [APB_DATA_W-1:0] forward_wdata,
-    input logic [           3:0] forward_strb,
-    input logic                  forward_write,
+    input logic [ APB_ADDR_W-1:0] forward_addr,
+    input logic [ APB_DATA_W-1:0] forward_wdata,
+    input logic [            3:0] forward_strb,
+    input logic                   forward_write,
 
     // Commit
     input logic          [NUM_BANDS-1:0]                pending,
@@ -60,23 +60,23 @@ module dwk_regs_chk
   else $error("pready outside an access phase");
 
   a_no_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n && decode_fire && decode_local && !penable ##1 psel && penable |-> pready)
   else $error("register access with a wait state");
 
   a_no_decode_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) decode_fire |-> !busy)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) decode_fire |-> !busy)
   else $error("transfer decoded while another is open");
 
   // ===========================================================================
   // Forwarding
   // ===========================================================================
   a_one_port :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(forward_req))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(forward_req))
   else $error("forwarded to more than one port");
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n && forward_req != '0 && (forward_req & forward_ack) == '0
       |=> forward_req == $past(
       forward_req
@@ -84,7 +84,7 @@ module dwk_regs_chk
   else $error("forwarded request dropped before its answer");
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n && forward_req != '0 && (forward_req & forward_ack) == '0
       |=> $stable(
       {forward_addr, forward_wdata, forward_strb, forward_write}
@@ -92,7 +92,7 @@ module dwk_regs_chk
   else $error("forwarded request changed before its answer");
 
   a_request_released :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n && (forward_req & forward_ack) != '0 |=> forward_req == '0)
   else $error("forwarded request held after its answer");
 
@@ -101,20 +101,20 @@ module dwk_regs_chk
   // ===========================================================================
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
     a_request_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) rst_n && commit_req[b] |=> !commit_req[b])
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && commit_req[b] |=> !commit_req[b])
     else $error("band %0d commit request longer than one cycle", b);
 
     a_request_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) commit_req[b] |-> pending[b])
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) commit_req[b] |-> pending[b])
     else $error("band %0d commit request without a pending commit", b);
 
     a_request_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         rst_n && commit_req[b] |=> !commit_req[b] until !pending[b])
     else $error("band %0d second request in one commit", b);
 
     a_staging_held :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
         rst_n
     ) && pending[b] && $past(
         pending[b]
@@ -130,7 +130,7 @@ module dwk_regs_chk
   // Interrupts
   // ===========================================================================
   a_irq_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
       rst_n
   ) |-> irq == $past(
       (irq_status & irq_enable) != '0
@@ -138,7 +138,7 @@ module dwk_regs_chk
   else $error("irq is not the registered OR of the enabled causes");
 
   a_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n && cause_set != '0 |=> (irq_status & $past(
       cause_set
   )) == $past(

@@ -13,7 +13,7 @@ module dwk_regs_stage_chk (
   // staged fields ahead of their start, so no staging write may land in the
   // cycle before a COMMIT write.
   a_stage_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_write |=> !commit_write)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stage_write |=> !commit_write)
   else $error("COMMIT write in the cycle after a staging write");
 
 endmodule
