@@ -85,12 +85,3 @@ set event_input [get_ports -quiet event_in]
 if {[llength $event_input] > 0} {
   set_false_path -from $event_input
 }
-
-# Before placement rst_n is one unbuffered net to every register, and its
-# estimated delay would hide every real path. Synthesis therefore times data
-# pins only. The layout buffers the reset tree and times rst_n in full,
-# because the variable below is set by the synthesis script alone.
-set reset_input [get_ports -quiet rst_n]
-if {[info exists dwk_before_placement] && $dwk_before_placement && [llength $reset_input] > 0} {
-  set_false_path -from $reset_input
-}

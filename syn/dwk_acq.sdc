@@ -28,9 +28,3 @@ set_output_delay -clock clk -min -0.20       [all_outputs]
 
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
 set_load 0.010 [all_outputs]
-
-# Before placement rst_n is one unbuffered net to every register, as in the
-# constraints of the full design
-if {[info exists dwk_before_placement] && $dwk_before_placement} {
-  set_false_path -from [get_ports rst_n]
-}
