@@ -24,7 +24,6 @@ set_tie_cells -high {sg13g2_tiehi L_HI} -low {sg13g2_tielo L_LO}
 # Registers keep the polarity of the RTL, so the proof pairs them
 set_design_rules -same_polarity
 
-set dwk_before_placement 1
 read_sdc $sdc_file
 
 synthesize -stages $out_dir/stages

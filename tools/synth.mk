@@ -10,7 +10,7 @@ SYNTH_THREADS ?= $(JOBS)
 
 # Every unit must show a timed path in the report
 SYNTH_BAND_UNITS := $(foreach band,0 1,$(foreach part,u_nco u_code u_corr,g_band[$(band)].u_band.$(part)))
-SYNTH_UNITS      := u_fe $(SYNTH_BAND_UNITS) u_trk u_acq u_tm u_regs outputs design
+SYNTH_UNITS      := u_fe $(SYNTH_BAND_UNITS) u_trk u_acq u_tm u_regs u_reset reset outputs design
 
 # The acquisition engine alone, for its area and timing
 SYNTH_ACQ_DIR   := $(BUILD)/syn_acq

@@ -17,7 +17,6 @@ read_file_list $file_list
 set_thread_count $threads
 set_reset_inputs rst_n
 
-set dwk_before_placement 1
 read_sdc $sdc_file
 
 synthesize
@@ -36,7 +35,7 @@ if {$unit_list ne ""} {
       lappend units "g_band\[$band\].u_band.$part"
     }
   }
-  lappend units u_trk u_acq u_tm u_regs
+  lappend units u_trk u_acq u_tm u_regs u_reset
 }
 
 report_results > $out_dir/results.txt
@@ -54,6 +53,16 @@ foreach unit $units {
     report_checks -to $ends >> $paths
   }
 }
+
+# Worst path from the reset tree into the units
+set tree [get_cells -quiet u_reset.*]
+if {[llength $tree] > 0} {
+  set handle [open $paths a]
+  puts $handle "== unit reset"
+  close $handle
+  report_checks -from $tree >> $paths
+}
+
 set handle [open $paths a]
 puts $handle "== unit outputs"
 close $handle
