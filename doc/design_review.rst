@@ -377,3 +377,77 @@ findings and their settlement are listed below.
        and ``top_acq_constant_s`` with every sample on one code, including
        zero. A constant input whose main power is 1 can still be detected,
        because the statistic is a ratio with no floor of its own
+
+6. Findings on the Reset Distribution
+=====================================
+
+The registered reset distribution (interface specification, Section 2.4)
+was reviewed before its RTL. The findings and their settlement are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - RR-1
+     - medium
+     - The code SRAM clear was given as READY from cycle ``r + 4,097`` and
+       as 4,096 cycles after the first edge out of reset, which is
+       ``r + 4,098``.
+     - Only the cycle ``r + 4,097`` is given.
+     - ``top_code_clear_meet`` (READY read at its first cycle after reset)
+   * - RR-2
+     - medium
+     - A master that holds its access phase through the reset has it decoded
+       after the reset and completed, so a write written before the reset
+       takes effect, against "never completed".
+     - The outcome is stated for such a master, and every setup at edges
+       ``f + 1`` to ``r + 1`` is decoded at edge ``r + 2``.
+     - ``top_reset_edges`` (a setup at every edge from ``f`` to ``r + 2``,
+       local and forwarded, read and write)
+   * - RR-3
+     - medium
+     - A tick at edge ``f + 1`` would raise ``epoch_out`` in cycle ``f + 2``,
+       when the time unit is already in reset, and the outcome rows named no
+       edge.
+     - Activity at edges ``f`` and ``f + 1`` proceeds and loses every effect
+       due at ``f + 2`` or later, and each row names its edge.
+     - ``top_reset_edges`` (strobes at ``f``, ``f + 1``, ``f + 2``, ``r + 1``
+       and ``r + 2``)
+   * - RR-4
+     - medium
+     - Tests, the model and checkers built on the reset acting at once. Bound
+       checkers also saw their unit's reset unknown in the first two cycles
+       after power-up and checked unknown state.
+     - The tests follow Section 2.4, and every checker holds off while its
+       reset is unknown as well as while it is low.
+     - ``make test`` (every row)
+   * - RR-5
+     - medium
+     - The band's copy reaches about 37,000 reset pins in build D, which no
+       layout run holds, so its one-cycle timing was claimed, not shown.
+     - Full-size synthesis times every path from the tree with its buffer
+       tree, and the README gives the figure.
+     - ``make synth`` (report rows ``u_reset`` and ``reset``)
+   * - RR-6
+     - medium
+     - An upset in one register of the tree resets one unit alone while the
+       others run, so a forwarded read to it can hang the bus.
+     - Each stage is held three times and voted.
+     - ``common`` (an upset in one register of a stage every 40 cycles on
+       average, copies checked at every edge)
+   * - RR-7
+     - low
+     - The windows mixed cycles and edges, and a reset held in cycles
+       cannot be compared with a sampled input.
+     - Everything is stated by edges at which ``rst_n`` is sampled.
+     - ``top_reset_edges``
+
+The review also asked what happens to ``event_in`` around a reset. The
+synchronizer is held high in reset, so a level that is already high when
+the reset ends is no event (Section 5.3). ``top_reset_edges`` checks it.

@@ -33,7 +33,8 @@ arrays indexed by band.
 Port                  Dir    Width  Description
 ====================  =====  =====  ==============================================
 clk                   in     1      Block clock, also the APB clock
-rst_n                 in     1      Synchronous reset, active low
+rst_n                 in     1      Synchronous reset, active low, acting
+                                   two edges late (Section 2.4)
 fe_strobe[b]          in     1      Sample strobe of band b
 fe_i[b], fe_q[b]      in     4      Two's complement code c for level 2c + 1
 paddr                 in     20     APB address (bits 1:0 ignored)
@@ -73,7 +74,8 @@ The cycle phase ``p`` of cycle ``j`` is ``j - k`` for the latest tick cycle
 -------
 
 The slave implements AMBA APB4. Registers held in the register unit complete
-with no wait state. Forwarded registers (Section 4.3 to 4.5) complete within
+with no wait state, but for a transfer that meets a reset (Section 2.4).
+Forwarded registers (Section 4.3 to 4.5) complete within
 32 cycles, and PREADY is then driven in the cycle in which the owning unit
 answers. PSLVERR is returned, and the access has no effect, for an unmapped
 address (including band 1 in build S), a write to a read-only register, a
@@ -102,44 +104,68 @@ high in the cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
 2.4 Reset
 ---------
 
-``rst_n`` is sampled at every edge. While it is low every register and state
-machine returns to its reset value, no strobe is accepted, ``pready``,
-``pslverr`` and ``prdata`` are low, and the outputs ``irq``, ``pps_out`` and
-``epoch_out`` are low. The sample count restarts at 0 with the first tick
-after reset. Every channel is IDLE, every FIFO is empty, and the loop state
-of every channel is cleared. The first APB access after ``rst_n`` rises is
-served normally. There is one clock domain, so no part of the block is reset
-alone. RAM contents are never relied on after reset.
+``rst_n`` is registered at the port and again once for each unit, and each
+unit sees only its own copy. Both stages are held three times and voted, so
+an upset in one of their registers changes no copy. The logic therefore acts
+on ``rst_n`` two edges late. It behaves exactly as a block whose reset input
+at edge ``e`` is ``rst_n`` as sampled at edge ``e - 2``. With ``f`` the first
+edge at which ``rst_n`` is sampled low and ``r`` the first edge at which it is
+sampled high again, the registers are reset at edges ``f + 2`` to ``r + 1``,
+and edge ``r + 2`` is the first edge out of reset. A reset of one edge
+(``r = f + 1``) resets the block at edge ``f + 2`` alone. The registers of the
+two stages have no reset of their own, so at power-up the outputs are unknown
+until the reset has passed them (cycle ``f + 1`` for the APB outputs and
+``f + 2`` for the others).
 
-The outcome of a reset that meets activity at the ports is listed below.
+The APB outputs ``pready``, ``pslverr`` and ``prdata`` are low in cycles
+``f + 1`` to ``r``. The outputs ``irq``, ``pps_out`` and ``epoch_out`` are low
+in cycles ``f + 2`` to ``r + 1``, and then until their next event. Strobes
+sampled at edges ``f + 2`` to ``r + 1`` are ignored. The sample count restarts
+at 0 with the first tick after reset. Every channel is IDLE, every FIFO is
+empty, and the loop state of every channel is cleared. There is one clock
+domain, so no part of the block is reset alone. RAM contents are never relied
+on after reset.
+
+Activity at edges ``f`` and ``f + 1`` proceeds as usual, and whatever it would
+change at edge ``f + 2`` or later is lost to the reset. A tick at edge
+``f + 1``, for example, raises no ``epoch_out`` and sets no STROBE_FAULT. The
+outcome of a reset that meets activity at the ports is listed below.
 
 ==========================================  ======================================
-Activity when ``rst_n`` falls               Outcome
+Activity                                    Outcome
 ==========================================  ======================================
-APB transfer waiting for PREADY             Never completed. The master starts it
-                                            again after reset, and nothing it
-                                            wrote remains
-Sample strobes                              Ignored while ``rst_n`` is low, with
-                                            no STROBE_FAULT or STROBE_SKEW. A
-                                            strobe sampled at the first edge with
-                                            ``rst_n`` high is the tick of sample 0
-Channels in RUN or ARMED                    IDLE, with no dump and no commit
+APB transfer not completed at edge          Not completed while the logic is in
+``f + 1`` or earlier                        reset. A master that is reset with
+                                            the block drops it. A master that
+                                            holds PSEL and PENABLE through the
+                                            reset has it decoded at edge
+                                            ``r + 2`` as if set up there, and a
+                                            write then takes effect
+APB setup at edges ``f + 1`` to ``r + 1``   Decoded at edge ``r + 2`` as if set
+                                            up there, so a register of the
+                                            register unit completes it at edge
+                                            ``r + 3`` and a forwarded register
+                                            within 32 cycles of edge ``r + 2``
+APB setup at edge ``r + 2``                 Served normally. A forwarded register
+                                            reads its reset value, and a code SRAM
+                                            window access gets PSLVERR until READY
+Sample strobes at edges ``f`` and           Taken as ticks. Their effects at edge
+``f + 1``                                   ``f + 2`` or later are lost
+Sample strobes at edges ``f + 2`` to        Ignored, with no STROBE_FAULT or
+``r + 1``                                   STROBE_SKEW. A strobe sampled at edge
+                                            ``r + 2`` is the tick of sample 0
+Channels in RUN or ARMED at edge ``f + 2``  IDLE, with no dump and no commit
                                             result. A pending commit is dropped
-Acquisition job running or queued           Dropped with no result and no
-                                            ACQ_DONE. Both queues are empty and
+Acquisition job running or queued at        Dropped with no result and no
+edge ``f + 2``                              ACQ_DONE. Both queues are empty and
                                             SNAP_VALID is clear, so a REUSE job
                                             captures a new snapshot
-Code SRAM clear                             Started again from word 0. With edge
-                                            ``r`` the first edge at which ``rst_n``
-                                            is sampled high, READY is set from
-                                            cycle ``r + 4,095``, 4,096 cycles
-                                            after ``rst_n`` rises. A CODE_STATUS
-                                            read set up in that cycle is the first
-                                            to show it. Until then a start of a
-                                            memory code is refused with NOT_READY
-APB setup at the first edge with            Served normally. A forwarded register
-``rst_n`` high                              reads its reset value, and a code SRAM
-                                            window access gets PSLVERR until READY
+Code SRAM clear                             Started again from word 0. READY is
+                                            set from cycle ``r + 4,097``. A
+                                            CODE_STATUS read set up in that cycle
+                                            is the first to show it. Until then a
+                                            start of a memory code is refused
+                                            with NOT_READY
 ==========================================  ======================================
 
 3. Register Map
@@ -649,7 +675,9 @@ sampling it low. The tag is the sample count ``t`` and cycle phase ``p`` of
 cycle ``j - 1``. Tags go to an event FIFO of eight entries. A tag that finds
 the FIFO full is dropped and EVENT_OVERFLOW is set. An event must hold
 ``event_in`` high for at least two edges, and consecutive events need it low
-for at least two edges in between.
+for at least two edges in between. The synchronizer is held high in reset,
+so after a reset (Section 2.4) the first event has ``j >= r + 3``, and a level
+that is already high at edge ``r + 2`` is no event.
 
 The tag is written to the FIFO at edge ``j + 2``. An EVENT_LO pop that
 completes at that edge or earlier makes room for it in a full FIFO, and one
