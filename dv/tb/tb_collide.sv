@@ -634,30 +634,37 @@ module tb_collide;
   // Memory-code start against the rise of READY
   // ===========================================================================
 
-  // The cycle in which CODE_STATUS.READY first reads set, from reads whose
-  // setup cycle steps through the rise, one reset each. READY is set from
-  // cycle 4,095 after the first edge with rst_n high.
-  localparam longint unsigned READY_CYCLE = 4_095;
-  longint unsigned ready_offset = 0;
+  // CODE_STATUS reads whose setup cycle steps through the rise of READY, one
+  // reset each. READY is set from cycle 4,097 after the first edge with rst_n
+  // high, so every read set up before it must read clear.
+  localparam longint unsigned READY_CYCLE = 4_097;
+  localparam longint unsigned READY_FIRST_READ = 4_090;
+  localparam longint unsigned READY_LAST_READ = 4_102;
 
   task automatic measure_ready();
-    for (int offset = 4_090; offset <= 4_102; offset++) begin
+    longint unsigned first_set = 0;
+    for (longint unsigned offset = READY_FIRST_READ; offset <= READY_LAST_READ; offset++) begin
       logic [31:0] value;
       logic error;
       longint unsigned done;
       reset_block();
       wait_edge(reset_rise + offset);
       apb_timed(1'b0, CODE_CTRL, '0, value, error, done);
-      if (value[0]) begin
-        ready_offset = offset;
+      if (error) begin
+        fail($sformatf("CODE_STATUS read set up in cycle %0d after rst_n rose: PSLVERR", offset));
+      end
+      if (value[0] && first_set == 0) begin
+        first_set = offset;
         $display("CODE_STATUS.READY first reads set in cycle %0d after rst_n rose", offset);
-        if (offset != READY_CYCLE) begin
-          fail($sformatf("READY first reads set in cycle %0d, expected %0d", offset, READY_CYCLE));
-        end
-        return;
+      end
+      if (value[0] != (offset >= READY_CYCLE)) begin
+        fail($sformatf("READY reads %0d in cycle %0d after rst_n rose, set from cycle %0d", value[0],
+                       offset, READY_CYCLE));
       end
     end
-    fail("READY never rose within 4,102 cycles of reset");
+    if (first_set == 0) begin
+      fail($sformatf("READY never rose within %0d cycles of reset", READY_LAST_READ));
+    end
   endtask
 
   // A write completed in the cycle before READY rises, or later, passes the
@@ -676,11 +683,11 @@ module tb_collide;
                               offset);
       reset_block();
       stage(setting, 4_000);
-      write_at(band(COMMIT), 32'(3) | (MODE_START << 8), reset_rise + ready_offset + offset, 1,
+      write_at(band(COMMIT), 32'(3) | (MODE_START << 8), reset_rise + READY_CYCLE + offset, 1,
                error, done);
-      if (error || done != reset_rise + ready_offset + offset) begin
+      if (error || done != reset_rise + READY_CYCLE + offset) begin
         fail($sformatf("%s: PSLVERR %b, completed at %0d", what, error,
-                       longint'(done) - longint'(reset_rise + ready_offset)));
+                       longint'(done) - longint'(reset_rise + READY_CYCLE)));
       end
       wait_commit(3, passes ? RESULT_APPLIED : RESULT_NOT_READY, what);
       read(window(3, CH_STATUS), value);

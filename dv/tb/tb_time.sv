@@ -87,15 +87,16 @@ module tb_time;
   // Strobe spacing after the tick of a sample, three cycles unless listed
   int unsigned spacing_after[longint unsigned];
   bit strobes_on = 1'b0;
-  bit strobes_held = 1'b0;
+  bit rst_before = 1'b0;
   longint unsigned drive_sample = 0;
   int unsigned countdown = 0;
   longint unsigned extra_strobe_edge = 0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      // Strobes keep coming in reset and must be ignored
-      fe_strobe <= (cycle % 3 == 0 && !strobes_held) ? '1 : '0;
+    if (!rst_n || !rst_before) begin
+      // Strobes keep coming up to the edge after the one that samples rst_n
+      // high, the last edge of the reset in the block, and must be ignored
+      fe_strobe <= (cycle % 3 == 0) ? '1 : '0;
       countdown = 0;
     end else if (!strobes_on) begin
       fe_strobe <= '0;
@@ -113,6 +114,7 @@ module tb_time;
     if (rst_n && extra_strobe_edge != 0 && cycle + 2 == extra_strobe_edge) begin
       fe_strobe <= '1;
     end
+    rst_before = rst_n;
   end
 
   // ===========================================================================
@@ -150,28 +152,34 @@ module tb_time;
   // Resets, sample count and waits
   // ===========================================================================
 
-  // Reset with a read in the first cycle after it, then strobes from sample base
+  // Setup edge of the first read after each reset, in turn, counted from the
+  // first edge r that samples rst_n high. Setups at r and r + 1 are decoded at
+  // r + 2, the first edge out of reset, so all three complete at one edge,
+  // which the port model checks.
+  localparam int unsigned SETUP_AFTER_RISE[3] = '{2, 0, 1};
+  int unsigned resets = 0;
+
+  // Reset with a read at its end, then strobes from sample base
   task automatic reset_block(input logic [APB_ADDR_W-1:0] first_read,
                              input logic [31:0] expected, input longint unsigned base = 0);
     logic [31:0] value;
     logic error;
+    int unsigned setup = SETUP_AFTER_RISE[resets % 3];
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     strobes_on = 1'b0;
     spacing_after.delete();
-    step(RESET_CYCLES - 1);
-
-    // No strobe on the first edge out of reset, so a deposit comes before any tick
-    strobes_held = 1'b1;
-    step();
-    strobes_held = 1'b0;
+    step(RESET_CYCLES);
     rst_n = 1'b1;
+    resets++;
+    step(setup);
     apb(1'b0, first_read, '0, value, error);
     if (error || value !== expected) begin
       fail($sformatf("first access after reset to %05x: %08x (PSLVERR %b), expected %08x",
                      first_read, value, error, expected));
     end
+
     if (base != 0) begin
       checker_off();
       preset(base);
@@ -545,6 +553,36 @@ module tb_time;
     pop_events(6);
   endtask
 
+  // event_in rises after edge r + after, r being the first edge that samples
+  // rst_n high, and stays high for two edges. The synchronizer is held high in
+  // reset, so only a rise first sampled at r + 3 or later is an event.
+  task automatic event_at_release(input int unsigned after);
+    logic [31:0] unused;
+    bit counted = after >= 2;
+    fork
+      reset_block(tm(TM_EVENT_LEVEL), 0);
+      begin
+        @(posedge rst_n);
+        repeat (after + 1) @(posedge clk);
+        #1;
+        event_in = 1'b1;
+        repeat (2) @(posedge clk);
+        #1;
+        event_in = 1'b0;
+      end
+    join
+    step(20);
+    check(tm(TM_EVENT_LEVEL), counted, 32'hF);
+
+    // Phase left unread, as no tick has come yet
+    if (counted) begin
+      read(tm(TM_EVENT_LO), unused);
+      read(tm(TM_EVENT_HI), unused);
+    end
+    $display("event_in first sampled high at edge r + %0d: %s", after + 1,
+             counted ? "tagged" : "no event");
+  endtask
+
   task automatic test_events();
     logic [31:0] unused;
     reset_block(tm(TM_EVENT_LEVEL), 0);
@@ -597,6 +635,21 @@ module tb_time;
     mark();
     pop_events(1);
     read(tm(TM_EVENT_HI), unused);
+
+    // A level held high through the release is no event
+    event_in = 1'b1;
+    step(20);
+    reset_block(tm(TM_EVENT_LEVEL), 0);
+    event_in = 1'b0;
+    step(20);
+    check(tm(TM_EVENT_LEVEL), 0, 32'hF);
+    mark();
+    pop_events(1);
+
+    // Rises around the first edge out of reset
+    for (int unsigned after = 0; after <= 3; after++) begin
+      event_at_release(after);
+    end
   endtask
 
   // ===========================================================================

@@ -39,6 +39,7 @@ module tb_time_checks
   localparam int PHASE_MAX = 15;
   localparam int TICK_SPACING = 3;
   localparam logic [1:0] STATE_RUN = 2'd2;
+  localparam logic [31:0] IRQ_CAUSES = 32'h001F_FFFF;
 
   // The specification gives no latency for a tag, so pops keep this distance
   localparam int EVENT_SETTLE = 16;
@@ -72,6 +73,14 @@ module tb_time_checks
   longint unsigned edge_count = 0;
   int segment = -1;
   bit rst_seen = 1'b0;
+
+  // The block acts on rst_n two edges late, and its APB outputs go quiet one
+  // cycle ahead of the other outputs
+  logic [1:0] rst_history = 2'bxx;
+  longint unsigned first_low_edge = 0;
+  longint unsigned release_edge = 0;
+  bit block_reset = 1'b1;
+  bit expect_apb_quiet = 1'b0;
 
   function automatic void fail(string message);
     errors++;
@@ -167,6 +176,7 @@ module tb_time_checks
   int unsigned collection_count = 0;
   int unsigned collection_worst = 0;
   bit transfer_open = 1'b0;
+  bit transfer_released = 1'b0;
   longint unsigned setup_edge = 0;
   int unsigned forward_worst = 0;
   int unsigned forward_count = 0;
@@ -595,13 +605,28 @@ module tb_time_checks
     event_arriving.delete();
     irq_enable = '0;
     transfer_open = 1'b0;
+    transfer_released = 1'b0;
+  endfunction
+
+  // A transfer decoded at the first edge out of reset. Register-unit and dwk_tm
+  // accesses have a fixed length, the others only a bound.
+  function automatic void check_released(int unsigned latency);
+    int unsigned expected = paddr < ADDR_TM ? 1 : paddr < ADDR_ACQ ? 2 : 0;
+    if (expected != 0 && latency != expected) begin
+      fail($sformatf("access to %05x decoded at edge %0d completed at edge %0d, expected %0d",
+                     paddr, release_edge, edge_count, release_edge + expected));
+    end else if (latency > FORWARD_LIMIT) begin
+      fail($sformatf("access to %05x decoded at edge %0d took %0d cycles", paddr, release_edge,
+                     latency));
+    end
   endfunction
 
   always @(posedge clk) begin
     edge_count++;
 
-    // Outputs of the cycle that ended here
-    if (edge_count > 1) begin
+    // Outputs of the cycle that ended here, known one cycle after the first low
+    // rst_n for APB and two cycles after it for the others
+    if (first_low_edge != 0 && edge_count >= first_low_edge + 3) begin
       if (pps_out !== expect_pps) begin
         fail($sformatf("pps_out %b in cycle %0d, expected %b (sample %0d phase %0d)", pps_out,
                        edge_count - 1, expect_pps, sample_now, phase_now));
@@ -610,25 +635,46 @@ module tb_time_checks
         fail($sformatf("epoch_out %b in cycle %0d, expected %b (sample %0d phase %0d)",
                        epoch_out, edge_count - 1, expect_epoch, sample_now, phase_now));
       end
-      if (expect_quiet && (irq !== 1'b0 || pready !== 1'b0 || pslverr !== 1'b0
-                           || prdata !== '0)) begin
-        fail($sformatf("in reset: irq %b pready %b pslverr %b prdata %08x", irq, pready,
-                       pslverr, prdata));
+      if (expect_quiet && irq !== 1'b0) begin
+        fail($sformatf("irq %b in cycle %0d, in reset", irq, edge_count - 1));
+      end
+
+      // irq follows IRQ_ENABLE one cycle later, so it stays low after reset
+      // until a cause is enabled
+      if (!expect_quiet && irq_enable == 0 && edge_count >= irq_enable_edge + 2
+          && irq !== 1'b0) begin
+        fail($sformatf("irq %b in cycle %0d with no cause enabled", irq, edge_count - 1));
       end
     end
+    if (first_low_edge != 0 && edge_count >= first_low_edge + 2 && expect_apb_quiet
+        && (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0)) begin
+      fail($sformatf("in reset: pready %b pslverr %b prdata %08x in cycle %0d", pready, pslverr,
+                     prdata, edge_count - 1));
+    end
 
-    if (!rst_n) begin
+    // Reset as the block sees it, rst_n of two edges before
+    expect_apb_quiet = rst_history[0] === 1'b0;
+    block_reset = rst_history[1] !== 1'b1;
+    rst_history = {rst_history[0], rst_n};
+    if (rst_n === 1'b0 && first_low_edge == 0) begin
+      first_low_edge = edge_count;
+    end
+
+    if (block_reset) begin
       reset_model();
       expect_pps = 1'b0;
       expect_epoch = 1'b0;
       expect_quiet = 1'b1;
-      event_previous = event_in;
+
+      // The event synchronizer is held high, so a level high at release is no event
+      event_previous = 1'b1;
       irq_previous = 1'b0;
       rst_seen = 1'b0;
     end else begin
       if (!rst_seen) begin
         segment++;
         rst_seen = 1'b1;
+        release_edge = edge_count;
       end
       expect_quiet = 1'b0;
 
@@ -676,13 +722,25 @@ module tb_time_checks
       end
       irq_previous = irq;
 
-      // APB transfers
-      if (psel && !penable) begin
+      // APB transfers. One set up in the reset, or held through it, is decoded
+      // at the first edge out of reset as if set up there.
+      if (psel && edge_count == release_edge) begin
+        if (penable && pready) begin
+          fail($sformatf("access to %05x completed at the first edge out of reset", paddr));
+        end
         transfer_open = 1'b1;
+        transfer_released = 1'b1;
+        setup_edge = edge_count;
+      end else if (psel && !penable) begin
+        transfer_open = 1'b1;
+        transfer_released = 1'b0;
         setup_edge = edge_count;
       end else if (psel && penable && pready && transfer_open) begin
         automatic int unsigned latency = int'(edge_count - setup_edge);
         transfer_open = 1'b0;
+        if (transfer_released) begin
+          check_released(latency);
+        end
         if (paddr >= ADDR_TM && paddr < ADDR_ACQ) begin
           forward_count++;
           if (latency > forward_worst) begin
@@ -697,7 +755,7 @@ module tb_time_checks
             on_read(12'(paddr - ADDR_TM), prdata, pslverr);
           end
         end else if (pwrite && paddr == APB_ADDR_W'(REG_IRQ_ENABLE)) begin
-          irq_enable = merge(irq_enable, pwdata, pstrb);
+          irq_enable = merge(irq_enable, pwdata, pstrb) & IRQ_CAUSES;
           irq_enable_edge = edge_count;
         end
       end
@@ -769,6 +827,9 @@ module tb_time_checks
   endfunction
 
   final begin
+    if (first_low_edge == 0) begin
+      fail("rst_n never sampled low, no output was checked");
+    end
     report();
     if (errors != 0) begin
       $display("time checks: %0d errors", errors);
