@@ -68,7 +68,7 @@ strobe period is three cycles (30.69 Msps). The following cases are errors:
 
 The sample count ``t`` of a sample is the number of earlier ticks since reset.
 The cycle phase ``p`` of cycle ``j`` is ``j - k`` for the latest tick cycle
-``k <= j``, saturating at 15.
+``k <= j``, saturating at 15. Before the first tick after reset ``p`` is 15.
 
 2.2 APB
 -------
@@ -828,7 +828,7 @@ served by that band's ``dwk_code``. Chip ``i`` of a memory code with base word
 ``B`` is bit ``i mod 64`` of word ``B + (i div 64)``, and a chip bit of 1 has
 the same meaning as a generator output bit of 1. After reset each code SRAM is
 cleared to zero with valid check bits. CODE_STATUS.READY is low until cycle
-``r + 4,095`` (Section 2.4), and every access to the band's code SRAM window
+``r + 4,097`` (Section 2.4), and every access to the band's code SRAM window
 set up before that cycle gets PSLVERR and has no effect. The control registers are served
 during the clear. The control registers of band ``b`` are at
 0x04000 + 0x100 * ``b`` and listed below. Other offsets of the block are
@@ -940,7 +940,7 @@ The outcome where requests meet on one address or resource is listed below.
    * - Epoch latch against override words taken at the same boundary
      - The latch holds the phases and cycle count of the epoch sample, which the words taken at that boundary do not change. They first move the sample after it.
    * - Start commit of a memory code against the rise of READY
-     - The commit check takes READY in the cycle after the COMMIT write completes. READY is set from cycle ``r + 4,095`` (Section 2.4), so a write completed in cycle ``r + 4,094`` or later passes it, and an earlier one ends with NOT_READY. The first CODE_STATUS read that shows READY is set up in cycle ``r + 4,095``.
+     - The commit check takes READY in the cycle after the COMMIT write completes. READY is set from cycle ``r + 4,097`` (Section 2.4), so a write completed in cycle ``r + 4,096`` or later passes it, and an earlier one ends with NOT_READY. The first CODE_STATUS read that shows READY is set up in cycle ``r + 4,097``.
    * - Two commits in one band
      - The second gets PSLVERR.
    * - IRQ or W1C bit cleared against its event
