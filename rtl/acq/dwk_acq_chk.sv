@@ -52,6 +52,30 @@ module dwk_acq_chk #(
     input logic [NUM_BANDS-1:0] fill_grant
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam logic [LEVEL_W-1:0] FULL = LEVEL_W'(4);
   localparam int PASS_HYPS = NUM_CORRELATORS;
 
@@ -106,50 +130,50 @@ module dwk_acq_chk #(
   // Register bus
   // ===========================================================================
   a_ack_with_req :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ack |-> req)
+  assert property (@(posedge clk) disable iff (!checking) ack |-> req)
   else $error("acq answers without a request");
 
   a_ack_one_cycle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && ack |=> !ack)
+  assert property (@(posedge clk) disable iff (!checking) rst_n && ack |=> !ack)
   else $error("acq answer longer than one cycle");
 
   a_answer_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) answer_wait < 32)
+  assert property (@(posedge clk) disable iff (!checking) answer_wait < 32)
   else $error("acq register access unanswered for 32 cycles");
 
   // ===========================================================================
   // Queues
   // ===========================================================================
   a_job_level :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) job_level <= FULL)
+  assert property (@(posedge clk) disable iff (!checking) job_level <= FULL)
   else $error("job queue level %0d", job_level);
 
   a_job_push_room :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) job_push && !job_flush |-> job_level != FULL)
+  assert property (@(posedge clk) disable iff (!checking) job_push && !job_flush |-> job_level != FULL)
   else $error("push into a full job queue");
 
   a_job_pop_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) job_pop |-> job_level != '0 && !job_flush)
+  assert property (@(posedge clk) disable iff (!checking) job_pop |-> job_level != '0 && !job_flush)
   else $error("job taken from an empty or flushed queue");
 
   a_result_level :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) result_level <= FULL)
+  assert property (@(posedge clk) disable iff (!checking) result_level <= FULL)
   else $error("result queue level %0d", result_level);
 
   a_result_room :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) result_push |-> result_level != FULL)
+  assert property (@(posedge clk) disable iff (!checking) result_push |-> result_level != FULL)
   else $error("result pushed into a full queue");
 
   a_done_per_result :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && result_push |=> acq_done)
+  assert property (@(posedge clk) disable iff (!checking) rst_n && result_push |=> acq_done)
   else $error("result written without ACQ_DONE");
 
   a_done_only_result :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && !result_push |=> !acq_done)
+  assert property (@(posedge clk) disable iff (!checking) rst_n && !result_push |=> !acq_done)
   else $error("ACQ_DONE without a result");
 
   a_result_pop_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       result_pop |-> result_level != '0 || result_push)
   else $error("result popped from an empty queue");
 
@@ -157,66 +181,66 @@ module dwk_acq_chk #(
   // One result per job
   // ===========================================================================
   a_start_after_result :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) engine_start |-> !job_open)
+  assert property (@(posedge clk) disable iff (!checking) engine_start |-> !job_open)
   else $error("job started before the last one ended");
 
   a_result_of_job :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) result_push |-> job_open)
+  assert property (@(posedge clk) disable iff (!checking) result_push |-> job_open)
   else $error("result written with no job open");
 
   a_busy_job :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy == job_open)
+  assert property (@(posedge clk) disable iff (!checking) busy == job_open)
   else $error("BUSY differs from the open job");
 
   // ===========================================================================
   // Capture, fill and search
   // ===========================================================================
   a_snapshot_port :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(capture_en && snap_read_en))
+  assert property (@(posedge clk) disable iff (!checking) !(capture_en && snap_read_en))
   else $error("snapshot RAM written and read in one cycle");
 
   a_replica_port :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(fill_en && feed_en))
+  assert property (@(posedge clk) disable iff (!checking) !(fill_en && feed_en))
   else $error("replica buffer written and read in one cycle");
 
   a_capture_after_start :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       capture_begin |-> capture_t_first > capture_t_start)
   else $error("capture from a pair that began before the job");
 
   a_search_after_capture :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) search_start |-> !capture_active)
+  assert property (@(posedge clk) disable iff (!checking) search_start |-> !capture_active)
   else $error("search started during a capture");
 
   a_decimator_steady :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && capture_active && !engine_abort |=> $stable(
       {dec_band, dec_shift}
   ))
   else $error("decimator band or SHIFT changed during a capture");
 
   a_decimator_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !busy |-> !dec_band && dec_shift == '0)
+  assert property (@(posedge clk) disable iff (!checking) !busy |-> !dec_band && dec_shift == '0)
   else $error("decimator not on band 0 and SHIFT 0 while idle");
 
   a_fill_hold :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && |(fill_req & ~fill_grant) |=> $stable(
       {fill_req, fill_addr}
   ))
   else $error("fill request dropped or changed before its grant");
 
   a_pass_length :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pass_cycles < PASS_LIMIT)
+  assert property (@(posedge clk) disable iff (!checking) pass_cycles < PASS_LIMIT)
   else $error("pass longer than %0d cycles", PASS_LIMIT);
 
   a_search_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) search_start |-> !search_busy)
+  assert property (@(posedge clk) disable iff (!checking) search_start |-> !search_busy)
   else $error("search started while the last job's sequence still runs");
 
   // Reported once, when the open search reaches its limit
   a_search_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) search_open |-> search_wait != search_limit)
+  assert property (@(posedge clk) disable iff (!checking) search_open |-> search_wait != search_limit)
   else $error("search not ended within %0d cycles", search_limit);
 
 endmodule

@@ -22,6 +22,30 @@ module dwk_code_chk
     input logic          [NUM_CHANNELS-1:0][CHIP_W-1:0]                data_chip
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   // The window fill runs for three cycles after arm
   localparam int FILL_CYCLES = 3;
   localparam logic signed [REPLICA_W-1:0] REPLICA_MAX = 6'sd24;
@@ -89,28 +113,28 @@ module dwk_code_chk
 
     // Start
     a_start_armed :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start[channel] |-> armed)
+    assert property (@(posedge clk) disable iff (!checking) start[channel] |-> armed)
     else $error("channel %0d started without an arm", channel);
 
     a_start_after_fill :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         start[channel] |-> since_arm >= COUNT_W'(FILL_CYCLES))
     else $error("channel %0d started before its window was filled", channel);
 
     a_start_not_arm :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(start[channel] && arm[channel]))
+    assert property (@(posedge clk) disable iff (!checking) !(start[channel] && arm[channel]))
     else $error("channel %0d armed and started in one cycle", channel);
 
     // Configuration while running
     // The generators read their code fields straight from the configuration,
     // so these may change only with an arm or in the two cycles of a boundary.
     a_code_fields_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         steady |-> code_fields == code_fields_before)
     else $error("channel %0d code fields changed while running", channel);
 
     a_spacing_range :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         run |-> early >= 5'd1 && early <= 5'd16 && very_early >= 6'(early) && very_early <= 6'd32)
     else $error("channel %0d tap spacing %0d, %0d out of range", channel, early, very_early);
 
@@ -121,28 +145,28 @@ module dwk_code_chk
       assign value = $signed(replica[channel][tap]);
 
       a_replica_range :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      assert property (@(posedge clk) disable iff (!checking)
           value >= -REPLICA_MAX && value <= REPLICA_MAX)
       else $error("channel %0d tap %0d replica %0d beyond 24", channel, tap, value);
     end
 
     // Epochs
     a_pilot_epoch_at_zero :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         pilot_epoch[channel] |-> pilot_chip[channel] == '0)
     else $error("channel %0d pilot epoch at chip %0d", channel, pilot_chip[channel]);
 
     a_data_epoch_at_zero :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         data_epoch[channel] |-> data_chip[channel] == '0)
     else $error("channel %0d data epoch at chip %0d", channel, data_chip[channel]);
 
     a_epoch_on_tick :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) between_ticks |=> !epoch_rise)
+    assert property (@(posedge clk) disable iff (!checking) between_ticks |=> !epoch_rise)
     else $error("channel %0d epoch raised outside a tick", channel);
 
     a_known :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(outputs))
+    assert property (@(posedge clk) disable iff (!checking) !$isunknown(outputs))
     else $error("channel %0d code outputs unknown", channel);
   end
 

@@ -17,6 +17,30 @@ module dwk_code_ctrl_chk
     input logic [GENERATORS-1:0] underrun
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam int ANSWER_LIMIT = 32;
   localparam int WAIT_W = $clog2(ANSWER_LIMIT + 1);
 
@@ -36,26 +60,26 @@ module dwk_code_ctrl_chk
   // Register bus
   // ===========================================================================
   a_ack_with_req :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ack |-> req)
+  assert property (@(posedge clk) disable iff (!checking) ack |-> req)
   else $error("code register acknowledge without a request");
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ack |=> !ack)
+  assert property (@(posedge clk) disable iff (!checking) ack |=> !ack)
   else $error("code register acknowledge held for two cycles");
 
   a_answer_time :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waiting < WAIT_W'(ANSWER_LIMIT))
+  assert property (@(posedge clk) disable iff (!checking) waiting < WAIT_W'(ANSWER_LIMIT))
   else $error("code register access not answered within %0d cycles", ANSWER_LIMIT);
 
   a_one_array_access :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) served |-> !host_req)
+  assert property (@(posedge clk) disable iff (!checking) served |-> !host_req)
   else $error("window access asked the array twice");
 
   // ===========================================================================
   // Generators
   // ===========================================================================
   a_no_underrun :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) underrun == '0)
+  assert property (@(posedge clk) disable iff (!checking) underrun == '0)
   else $error("memory code generator underrun %b", underrun);
 
 endmodule

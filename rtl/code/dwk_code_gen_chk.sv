@@ -23,6 +23,30 @@ module dwk_code_gen_chk
     input logic [    CHIP_W-1:0] index_plus
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   // Loaded since reset
   // In the load cycle the length is already the new one and the index is not.
   logic loaded;
@@ -41,17 +65,17 @@ module dwk_code_gen_chk
   // disable iff reads rst_n after the edge, so the properties that look one
   // edge ahead also take the sampled rst_n into their antecedent.
   a_index_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       loaded && !load && length != '0 |-> index < length)
   else $error("generator chip index %0d not below length %0d", index, length);
 
   a_reload :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && loaded && !load && advance && index == length - 1'b1 |=> index == '0)
   else $error("generator did not reload after chip %0d", length - 1'b1);
 
   a_index_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) idle |=> $stable(index))
+  assert property (@(posedge clk) disable iff (!checking) idle |=> $stable(index))
   else $error("generator chip index moved without an advance");
 
   // ===========================================================================
@@ -145,20 +169,20 @@ module dwk_code_gen_chk
   end
 
   a_reference_chip :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) following |-> chip == reference_chip)
+  assert property (@(posedge clk) disable iff (!checking) following |-> chip == reference_chip)
   else $error("generator chip %0b, reference %0b at chip %0d", chip, reference_chip, count);
 
   a_reference_stages :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) following |-> stages_match)
+  assert property (@(posedge clk) disable iff (!checking) following |-> stages_match)
   else $error("generator registers differ from the reference at chip %0d", count);
 
   a_reference_index :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       following |-> index == count && last == (count == length - 1'b1))
   else $error("generator chip index %0d, reference %0d", index, count);
 
   a_reference_index_plus :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) following |-> index_plus == count + 1'b1)
+  assert property (@(posedge clk) disable iff (!checking) following |-> index_plus == count + 1'b1)
   else $error("generator next index %0d, reference %0d", index_plus, count + 1'b1);
 
 endmodule

@@ -22,13 +22,37 @@ module dwk_code_mem_chk
     input logic [CHIP_W-1:0] index_plus
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   a_one_fetch :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fetch_req |-> !in_flight)
+  assert property (@(posedge clk) disable iff (!checking) fetch_req |-> !in_flight)
   else $error("memory code fetch asked while one is in flight");
 
   // The grant arrives one cycle after the arbiter took the request
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fetch_grant |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) fetch_grant |-> $past(
       fetch_req && !fetch_grant
   ))
   else $error("memory code fetch granted without a request");
@@ -36,20 +60,20 @@ module dwk_code_mem_chk
   // A request left by a stop or by the previous arm is withdrawn before any
   // later grant can serve it
   a_withdrawn :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) load || !active |=> !fetch_req)
+  assert property (@(posedge clk) disable iff (!checking) load || !active |=> !fetch_req)
   else $error("memory code fetch still asked after an arm or a stop");
 
   a_valid_in_flight :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fetch_valid |-> in_flight)
+  assert property (@(posedge clk) disable iff (!checking) fetch_valid |-> in_flight)
   else $error("memory code word delivered with no fetch in flight");
 
   a_word_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       active && advance && !load |-> loaded && (!crossing || next_valid || arriving))
   else $error("memory code stepped into a word not yet received");
 
   a_index_plus :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) index_plus == index + 1'b1)
+  assert property (@(posedge clk) disable iff (!checking) index_plus == index + 1'b1)
   else $error("memory code next index %0d out of step with index %0d", index_plus, index);
 
 endmodule

@@ -35,6 +35,30 @@ module dwk_code_sram_chk
     input logic [   GENERATORS:0]                  rotate_mask
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam int CLEAR_CYCLES = CODE_WORDS;
   localparam int SINCE_W = $clog2(CLEAR_CYCLES + 1);
   localparam int GRANTS = GENERATORS + 3;
@@ -63,44 +87,44 @@ module dwk_code_sram_chk
   // Arbiter
   // ===========================================================================
   a_grant_onehot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(grants))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(grants))
   else $error("code SRAM granted %b in one cycle", grants);
 
   a_gen_grant_requested :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (gen_grant & ~gen_req) == '0)
+  assert property (@(posedge clk) disable iff (!checking) (gen_grant & ~gen_req) == '0)
   else $error("code SRAM granted a generator that did not ask");
 
   a_host_grant_requested :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) host_grant |-> host_req)
+  assert property (@(posedge clk) disable iff (!checking) host_grant |-> host_req)
   else $error("code SRAM host granted without a request");
 
   // A request of the round robin waits at most for the locked cycles of one
   // scrub read and one grant of every other position
   a_host_wait :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       ready && host_req |-> ##[0:WAIT_LIMIT] host_grant || !host_req)
   else $error("code SRAM window read waited more than %0d cycles", WAIT_LIMIT);
 
   for (genvar generator = 0; generator < GENERATORS; generator++) begin : g_wait
     a_gen_wait :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         ready && gen_req[generator] |-> ##[0:WAIT_LIMIT]
         gen_grant[generator] || !gen_req[generator])
     else $error("generator %0d waited more than %0d cycles", generator, WAIT_LIMIT);
   end
 
   a_fill_grant_requested :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       fill_grant |-> fill_req && !host_req && gen_req == '0)
   else $error("code SRAM fill grant out of order");
 
   a_work_conserving :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       ready && !locked && (gen_req != '0 || host_req || fill_req || scrub_req) |-> any_grant)
   else $error("code SRAM idle with a request pending");
 
   a_scrub_grant_last :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       scrub_grant |-> scrub_req && !fill_req && !host_req && gen_req == '0)
   else $error("code SRAM scrub grant out of order");
 
@@ -110,25 +134,25 @@ module dwk_code_sram_chk
   // The scrub read is in the array in the cycle after its grant, and the
   // write-back decided in the third cycle is in the array in the fourth
   a_scrub_locked :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       scrub_grant |=> !any_grant ##1 !any_grant && !ram_en ##1 !any_grant && !ram_en)
   else $error("access inside a locked scrub read");
 
   a_writeback_after_scrub :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) writeback |-> $past(
+  assert property (@(posedge clk) disable iff (!checking) writeback |-> $past(
       scrub_grant, 3
   ) && !any_grant ##1 ram_en && ram_we)
   else $error("scrub write-back outside its locked pair");
 
   a_writeback_address :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       writeback |=> ram_en && ram_we && ram_addr == $past(
       check_addr
   ))
   else $error("scrub write-back to %h, read from %h", ram_addr, $past(check_addr));
 
   a_array_writes :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) settled && $past(
+  assert property (@(posedge clk) disable iff (!checking) settled && $past(
       ready
   ) && ram_en && ram_we |-> $past(
       host_grant && host_write || writeback
@@ -165,53 +189,52 @@ module dwk_code_sram_chk
   end
 
   a_host_wait_count :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       host_waiting |-> 32'(wait_open) + 32'(wait_locked) < WAIT_LIMIT)
   else $error("window read waited %0d open and %0d locked cycles", wait_open, wait_locked);
 
   a_rotate_mask :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      ((rotate_mask << 1) & ~rotate_mask) == '0)
+  assert property (@(posedge clk) disable iff (!checking) ((rotate_mask << 1) & ~rotate_mask) == '0)
   else $error("round robin mask %b has a gap", rotate_mask);
 
   a_wait_locked :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wait_locked <= WAIT_W'(LOCK_CYCLES))
+  assert property (@(posedge clk) disable iff (!checking) wait_locked <= WAIT_W'(LOCK_CYCLES))
   else $error("window read saw %0d locked cycles", wait_locked);
 
   a_wait_position :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) host_req |-> wait_open <= position)
+  assert property (@(posedge clk) disable iff (!checking) host_req |-> wait_open <= position)
   else $error("window read waited %0d open cycles at position %0d", wait_open, position);
 
   // ===========================================================================
   // Clear
   // ===========================================================================
   a_clear_time :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       ready == (since_reset == SINCE_W'(CLEAR_CYCLES)))
   else $error("code SRAM ready %b after %0d cycles", ready, since_reset);
 
   a_clear_no_grant :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !ready |-> !any_grant)
+  assert property (@(posedge clk) disable iff (!checking) !ready |-> !any_grant)
   else $error("code SRAM granted during the clear");
 
   // ===========================================================================
   // Deliveries
   // ===========================================================================
   a_fill_valid :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) settled |-> fill_valid == $past(
+  assert property (@(posedge clk) disable iff (!checking) settled |-> fill_valid == $past(
       fill_grant, FILL_LATENCY
   ))
   else $error("fill read delivered out of step with its grant");
 
   a_host_valid :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) settled |-> host_valid == $past(
+  assert property (@(posedge clk) disable iff (!checking) settled |-> host_valid == $past(
       host_grant && !host_write, FILL_LATENCY
   ))
   else $error("window read delivered out of step with its grant");
 
   for (genvar generator = 0; generator < GENERATORS; generator++) begin : g_generator
     a_gen_valid :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) settled |-> gen_valid[generator] == $past(
+    assert property (@(posedge clk) disable iff (!checking) settled |-> gen_valid[generator] == $past(
         gen_grant[generator], FILL_LATENCY
     ))
     else $error("generator %0d word delivered out of step with its grant", generator);
@@ -219,7 +242,7 @@ module dwk_code_sram_chk
 
   // Fill master holds its request and address until the grant
   a_fill_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       fill_req && !fill_grant |=> fill_req && $stable(
       fill_addr
   ))
@@ -239,12 +262,12 @@ module dwk_code_sram_chk
   end
 
   c_scrub_meets_generator :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) scrub_meets_generator);
+  cover property (@(posedge clk) disable iff (!checking) scrub_meets_generator);
 
   c_writeback :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) writeback);
+  cover property (@(posedge clk) disable iff (!checking) writeback);
 
   c_host_waits_for_generator :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) host_req && gen_grant != '0);
+  cover property (@(posedge clk) disable iff (!checking) host_req && gen_grant != '0);
 
 endmodule

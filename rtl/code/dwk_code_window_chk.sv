@@ -22,6 +22,30 @@ module dwk_code_window_chk
     input logic              epoch
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam int CENTRE = WINDOW / 2;
 
   // Armed since reset
@@ -44,44 +68,44 @@ module dwk_code_window_chk
 
   // Fill
   a_no_step_while_filling :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) step |-> fill_count == '0)
+  assert property (@(posedge clk) disable iff (!checking) step |-> fill_count == '0)
   else $error("code window stepped before its fill ended");
 
   a_step_on_tick :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) step |-> tick)
+  assert property (@(posedge clk) disable iff (!checking) step |-> tick)
   else $error("code window stepped outside a tick");
 
   // Window entries
   for (genvar entry = 0; entry < WINDOW - 1; entry++) begin : g_valid_order
     a_valid_order :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         window_valid[entry] |-> window_valid[entry+1])
     else $error("code window entry %0d valid below an empty entry", entry);
   end
 
   a_prompt_filled :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       armed && fill_count == '0 |-> &window_valid[WINDOW-1:CENTRE])
   else $error("code window prompt or later entry empty after the fill");
 
   // Chip and secondary indices
   a_prompt_index_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       armed && !arm && length != '0 |-> prompt_index < length)
   else $error("prompt chip index %0d not below length %0d", prompt_index, length);
 
   a_sec_index_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       armed && !arm && sec_length != '0 |-> sec_index < sec_length)
   else $error("secondary index %0d not below length %0d", sec_index, sec_length);
 
   // Epoch flag
   a_epoch_at_zero :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) epoch |-> prompt_index == '0)
+  assert property (@(posedge clk) disable iff (!checking) epoch |-> prompt_index == '0)
   else $error("code epoch flagged at chip index %0d", prompt_index);
 
   a_epoch_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) between_ticks |=> $stable(presented))
+  assert property (@(posedge clk) disable iff (!checking) between_ticks |=> $stable(presented))
   else $error("code epoch or chip index changed outside a tick");
 
 endmodule

@@ -18,6 +18,30 @@ module dwk_fifo_chk #(
     input logic [LEVEL_WIDTH-1:0] level
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam int unsigned POINTER_WIDTH = $clog2(DEPTH);
   localparam logic [POINTER_WIDTH-1:0] LAST_SLOT = POINTER_WIDTH'(DEPTH - 1);
   localparam logic [LEVEL_WIDTH-1:0] FULL_LEVEL = LEVEL_WIDTH'(DEPTH);
@@ -70,47 +94,47 @@ module dwk_fifo_chk #(
 
   // Handshake
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) level == FULL_LEVEL |-> !push_ready)
+  assert property (@(posedge clk) disable iff (!checking) level == FULL_LEVEL |-> !push_ready)
   else $error("FIFO ready while full");
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) level == '0 |-> !pop_valid)
+  assert property (@(posedge clk) disable iff (!checking) level == '0 |-> !pop_valid)
   else $error("FIFO valid while empty");
 
   // disable iff reads rst_n after the edge, so at the edge that ends reset
   // these two also test the sampled rst_n.
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && level != FULL_LEVEL |-> push_ready)
+  assert property (@(posedge clk) disable iff (!checking) rst_n && level != FULL_LEVEL |-> push_ready)
   else $error("FIFO not ready with room left");
 
   a_valid_when_filled :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && level != '0 |-> pop_valid)
+  assert property (@(posedge clk) disable iff (!checking) rst_n && level != '0 |-> pop_valid)
   else $error("FIFO not valid with data held");
 
   a_pop_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop_stall |=> pop_valid && $stable(
+  assert property (@(posedge clk) disable iff (!checking) pop_stall |=> pop_valid && $stable(
       pop_data
   ))
   else $error("FIFO output changed while stalled");
 
   a_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+  assert property (@(posedge clk) disable iff (!checking) !$isunknown(
       {push_ready, pop_valid, level}
   ))
   else $error("FIFO control unknown");
 
   // Level
   a_level_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) level <= FULL_LEVEL)
+  assert property (@(posedge clk) disable iff (!checking) level <= FULL_LEVEL)
   else $error("FIFO level %0d above depth", level);
 
   a_level_count :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) level == expected_count)
+  assert property (@(posedge clk) disable iff (!checking) level == expected_count)
   else $error("FIFO level %0d, expected %0d", level, expected_count);
 
   // Order
   a_pop_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop_fire |-> pop_data == expected_word)
+  assert property (@(posedge clk) disable iff (!checking) pop_fire |-> pop_data == expected_word)
   else $error("FIFO popped %0h, expected %0h", pop_data, expected_word);
 
 endmodule

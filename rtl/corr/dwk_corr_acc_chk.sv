@@ -31,6 +31,30 @@ module dwk_corr_acc_chk
     input logic                                     sat
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam longint AMPLITUDE = 384;
   localparam longint SUM_MAX = 543;
   localparam longint WIPE_MAX = 15 * SUM_MAX;
@@ -86,12 +110,12 @@ module dwk_corr_acc_chk
   assign sine_size   = sine < 0 ? -longint'(sine) : longint'(sine);
 
   a_carrier_amplitude :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       cosine_size <= AMPLITUDE && sine_size <= AMPLITUDE)
   else $error("carrier entry %0d, %0d beyond %0d", cosine, sine, AMPLITUDE);
 
   a_carrier_sum :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cosine_size + sine_size <= SUM_MAX)
+  assert property (@(posedge clk) disable iff (!checking) cosine_size + sine_size <= SUM_MAX)
   else $error("carrier entry %0d, %0d sums beyond %0d", cosine, sine, SUM_MAX);
 
   // ===========================================================================
@@ -104,35 +128,35 @@ module dwk_corr_acc_chk
   assign wide_x_q = longint'(x_q);
 
   a_wipe_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wiped |-> wide_x_i >= -WIPE_MAX
+  assert property (@(posedge clk) disable iff (!checking) wiped |-> wide_x_i >= -WIPE_MAX
                    && wide_x_i <= WIPE_MAX && wide_x_q >= -WIPE_MAX && wide_x_q <= WIPE_MAX)
   else $error("wiped-off sample beyond %0d", WIPE_MAX);
 
   // Every lane's one-hot copies agree, and a step never follows itself
   for (genvar lane = 1; lane < LANES; lane++) begin : g_lane
     a_lanes_agree :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         written[lane] == written[0] && product_steps[lane] == product_steps[0])
     else $error("lane %0d adds another step than lane 0", lane);
   end
 
   a_steps_apart :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (product_steps[0] & written[0]) == '0)
+  assert property (@(posedge clk) disable iff (!checking) (product_steps[0] & written[0]) == '0)
   else $error("a step follows itself");
 
   a_product_one_step :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(product_steps[0]))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(product_steps[0]))
   else $error("products formed for more than one step at once");
 
   a_product_wiped :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) |product_steps[0] |-> wiped)
+  assert property (@(posedge clk) disable iff (!checking) |product_steps[0] |-> wiped)
   else $error("product formed before the first wipe-off");
 
   // The add reads the accumulator of the step that it writes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_current
     for (genvar owner = 0; owner < STEPS; owner++) begin : g_owner
       a_current_source :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      assert property (@(posedge clk) disable iff (!checking)
           written[lane][owner] |-> currents[lane] == acc[owner*LANES+lane] || clear)
       else $error("lane %0d adds to another accumulator than step %0d's", lane, owner);
     end
@@ -145,7 +169,7 @@ module dwk_corr_acc_chk
     assign replica_value = longint'($signed(lane_replicas[lane]));
 
     a_replica_range :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         replica_value >= -24 && replica_value <= 24)
     else $error("lane %0d replica %0d beyond 24", lane, replica_value);
   end
@@ -163,14 +187,14 @@ module dwk_corr_acc_chk
     end
 
     a_split_add :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) |written[lane] |-> longint'($signed(
+    assert property (@(posedge clk) disable iff (!checking) |written[lane] |-> longint'($signed(
         lane_sum[lane]
     )) == limited && lane_sat[lane] == over)
     else $error("lane %0d add differs from a whole saturating sum", lane);
   end
 
   a_written_one_hot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(written[0]))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(written[0]))
   else $error("more than one step adds at once");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_product
@@ -179,13 +203,13 @@ module dwk_corr_acc_chk
     assign product_value = longint'($signed(products[lane]));
 
     a_product_range :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         |written[lane] |-> product_value >= -PRODUCT_MAX && product_value <= PRODUCT_MAX)
     else $error("lane %0d product beyond %0d", lane, PRODUCT_MAX);
   end
 
   a_no_sat :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cleared && within_limit |-> !sat)
+  assert property (@(posedge clk) disable iff (!checking) cleared && within_limit |-> !sat)
   else $error("accumulator saturated within %0d samples", SAMPLE_LIMIT);
 
   for (genvar index = 0; index < ACCS; index++) begin : g_acc
@@ -199,14 +223,14 @@ module dwk_corr_acc_chk
     end
 
     a_range :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         cleared && within_limit |-> value <= PRODUCT_MAX * samples[index/LANES]
                                     && value >= -PRODUCT_MAX * samples[index/LANES])
     else $error("accumulator %0d beyond %0d samples of full scale", index, samples[index/LANES]);
 
     // One step moves an accumulator by one product at most, so it never wraps
     a_step :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         written[index%LANES][index/LANES] && !clear |=> value - past_value <= PRODUCT_MAX
                                                       && value - past_value >= -PRODUCT_MAX)
     else $error("accumulator %0d moved by more than one product", index);

@@ -34,11 +34,35 @@ module dwk_corr_chan_chk
     input logic [             31:0] latch_phase
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   // ===========================================================================
   // Epoch compare
   // ===========================================================================
   a_epochs_ahead :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) epoch_seen |-> epochs_last == epochs_done)
+  assert property (@(posedge clk) disable iff (!checking) epoch_seen |-> epochs_last == epochs_done)
   else $error("epoch compare registered ahead differs from the current count");
 
   // ===========================================================================
@@ -47,7 +71,7 @@ module dwk_corr_chan_chk
   // The copy reads the accumulators after the last add of the previous
   // sample, so only the first add of the boundary sample may meet it
   a_copy_after_adds :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_copy |-> written == '0 || written == STEPS'(1))
+  assert property (@(posedge clk) disable iff (!checking) dump_copy |-> written == '0 || written == STEPS'(1))
   else $error("dump copy meets an add of the previous sample");
 
   // ===========================================================================
@@ -89,7 +113,7 @@ module dwk_corr_chan_chk
   else $error("measurement latch changed without a capture");
 
   a_capture_pad :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) latched_pad == '0)
+  assert property (@(posedge clk) disable iff (!checking) latched_pad == '0)
   else $error("measurement latch padding %h is not zero", latched_pad);
 
 endmodule

@@ -19,6 +19,30 @@ module dwk_fe_acq_chk
     input logic              hist_ready
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   logic last_first;
 
   always_ff @(posedge clk) begin
@@ -31,21 +55,21 @@ module dwk_fe_acq_chk
 
   // Decimator
   a_position_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) position < 4'd15)
+  assert property (@(posedge clk) disable iff (!checking) position < 4'd15)
   else $error("decimator position %0d out of range", position);
 
   a_output_after_tick :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dec_valid |-> $past(tick))
+  assert property (@(posedge clk) disable iff (!checking) dec_valid |-> $past(tick))
   else $error("decimator output without a tick");
 
   a_outputs_alternate :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && dec_valid && $past(
+  assert property (@(posedge clk) disable iff (!checking) rst_n && dec_valid && $past(
       rst_n, 1
   ) |-> dec_first != last_first)
   else $error("decimator outputs A and B out of turn");
 
   a_pair_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    dec_valid && !dec_first |-> dec_t_first == $past(
       dec_t_first
   ))
@@ -53,19 +77,19 @@ module dwk_fe_acq_chk
 
   // Histograms
   a_ack_with_request :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hist_ack |-> hist_req)
+  assert property (@(posedge clk) disable iff (!checking) hist_ack |-> hist_req)
   else $error("histogram answer without a request");
 
   a_ack_one_cycle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hist_ack |=> !hist_ack)
+  assert property (@(posedge clk) disable iff (!checking) hist_ack |=> !hist_ack)
   else $error("histogram answer held");
 
   a_window_counts :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hist_running |-> hist_remaining != '0)
+  assert property (@(posedge clk) disable iff (!checking) hist_running |-> hist_remaining != '0)
   else $error("histogram window running with nothing left");
 
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hist_ready |=> !hist_ready)
+  assert property (@(posedge clk) disable iff (!checking) hist_ready |=> !hist_ready)
   else $error("HIST_READY longer than one cycle");
 
 endmodule

@@ -21,6 +21,30 @@ module dwk_fe_chk
     input logic                               strobe_skew
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam logic [PHASE_W-1:0] PHASE_MAX = '1;
 
   logic [PHASE_W+TIME_W+2:0]               outputs;
@@ -64,60 +88,60 @@ module dwk_fe_chk
 
   // Tick spacing and phase
   a_tick_spacing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tick && rst_n |=> !tick ##1 !tick)
+  assert property (@(posedge clk) disable iff (!checking) tick && rst_n |=> !tick ##1 !tick)
   else $error("ticks closer than three cycles");
 
   a_phase_on_tick :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tick == (phase == '0))
+  assert property (@(posedge clk) disable iff (!checking) tick == (phase == '0))
   else $error("phase %0d with tick %0b", phase, tick);
 
   a_phase_counts :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) was_running && !tick |-> phase == next_phase)
+  assert property (@(posedge clk) disable iff (!checking) was_running && !tick |-> phase == next_phase)
   else $error("phase %0d did not count on", phase);
 
   a_fault_without_tick :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) strobe_fault |-> !tick)
+  assert property (@(posedge clk) disable iff (!checking) strobe_fault |-> !tick)
   else $error("strobe fault on a tick");
 
   a_fault_cause :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) was_running && strobe_fault |-> was_strobe)
+  assert property (@(posedge clk) disable iff (!checking) was_running && strobe_fault |-> was_strobe)
   else $error("strobe fault without a strobe");
 
   // Sample count
   a_count_first :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    was_running && tick && !was_counting |-> t_now == '0)
   else $error("first tick after reset has sample count %0d", t_now);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    was_running && tick && was_counting |-> t_now == last_t_now + 1'b1)
   else $error("sample count %0h after %0h", t_now, last_t_now);
 
   a_count_zero_before_first :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !counting |-> t_now == '0)
+  assert property (@(posedge clk) disable iff (!checking) !counting |-> t_now == '0)
   else $error("sample count %0d before the first tick", t_now);
 
   a_carry_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !tick |-> low_full == &t_now[TIME_W/2-1:0])
+  assert property (@(posedge clk) disable iff (!checking) !tick |-> low_full == &t_now[TIME_W/2-1:0])
   else $error("low-word carry flag out of step with the count");
 
   a_count_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) was_running && !tick |-> t_now == last_t_now)
+  assert property (@(posedge clk) disable iff (!checking) was_running && !tick |-> t_now == last_t_now)
   else $error("sample count changed between ticks");
 
   // Samples
   a_samples_odd :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tick |-> &sample_lsb)
+  assert property (@(posedge clk) disable iff (!checking) tick |-> &sample_lsb)
   else $error("captured sample is not an odd level");
 
   a_samples_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    was_running && !tick |-> sample_i == last_sample_i && sample_q == last_sample_q)
   else $error("samples changed between ticks");
 
   a_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(outputs))
+  assert property (@(posedge clk) disable iff (!checking) !$isunknown(outputs))
   else $error("front end output unknown");
 
 endmodule

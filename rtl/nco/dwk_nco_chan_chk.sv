@@ -25,6 +25,30 @@ module dwk_nco_chan_chk
     input logic              chip_advance
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam logic [STEP_W-1:0] STEP_MAX = STEP_W'(1) << 29;
 
   logic               was_tick;
@@ -49,54 +73,54 @@ module dwk_nco_chan_chk
 
   // Sample pipeline order
   a_start_on_tick :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |-> tick)
+  assert property (@(posedge clk) disable iff (!checking) start |-> tick)
   else $error("start outside a tick cycle");
 
   a_start_after_arm :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |-> !live && !arm)
+  assert property (@(posedge clk) disable iff (!checking) start |-> !live && !arm)
   else $error("start without an arm before it");
 
   a_boundary_after_tick :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) boundary |-> was_tick && !was_start)
+  assert property (@(posedge clk) disable iff (!checking) boundary |-> was_tick && !was_start)
   else $error("boundary outside the cycle after a tick, or on a start sample");
 
   // Code increment
   a_increment_below_chip :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !increment[32])
+  assert property (@(posedge clk) disable iff (!checking) !increment[32])
   else $error("code increment %0h reaches one chip", increment);
 
   // The registered step lags the tick's decrement by one cycle, in which
   // nothing uses it
   a_step_limit :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    step <= STEP_MAX && (was_tick || LEFT_W'(step) <= slew_left))
   else $error("slew step %0h above 2^29 or the remainder", step);
 
   // Slew remainder
   a_remainder_falls :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !left_may_grow |-> slew_left <= last_left)
+  assert property (@(posedge clk) disable iff (!checking) !left_may_grow |-> slew_left <= last_left)
   else $error("slew remainder grew without a new command");
 
   a_take_when_empty :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) slot_take |-> slew_left == '0)
+  assert property (@(posedge clk) disable iff (!checking) slot_take |-> slew_left == '0)
   else $error("slew moved in while the remainder was not zero");
 
   a_software_slot_free :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) slew_write |-> !slew_pending || start)
+  assert property (@(posedge clk) disable iff (!checking) slew_write |-> !slew_pending || start)
   else $error("software slew written into a full slot");
 
   // Chip advance
   a_advance_when_live :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) chip_advance |-> live)
+  assert property (@(posedge clk) disable iff (!checking) chip_advance |-> live)
   else $error("chip advance on a channel that is not running");
 
   a_advance_settled :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    !advance_may_change |-> chip_advance == last_advance)
   else $error("chip advance changed outside its update edge");
 
   a_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(state))
+  assert property (@(posedge clk) disable iff (!checking) !$isunknown(state))
   else $error("channel NCO state unknown");
 
 endmodule

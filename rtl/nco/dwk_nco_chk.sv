@@ -31,6 +31,30 @@ module dwk_nco_chk
     input logic        [          31:0] rate
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam int PAYLOAD_W = CHANNEL_W + 3 + 64 + SLEW_W;
   localparam int AID_STAGES = 7;
   localparam int CLAMP_STAGES = 3;
@@ -98,36 +122,36 @@ module dwk_nco_chk
   else $error("loop write granted during reset");
 
   a_grant_needs_request :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wr_gnt |-> wr_req)
+  assert property (@(posedge clk) disable iff (!checking) wr_gnt |-> wr_req)
   else $error("loop write granted without a request");
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    was_waiting |-> wr_req && payload == last_payload)
   else $error("loop write request dropped or changed before its grant");
 
   a_channel_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wr_req |-> 32'(wr_channel) < NUM_CHANNELS)
+  assert property (@(posedge clk) disable iff (!checking) wr_req |-> 32'(wr_channel) < NUM_CHANNELS)
   else $error("loop write to channel %0d", wr_channel);
 
   // Sample tick
   a_tick_spacing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tick && rst_n |=> !tick ##1 !tick)
+  assert property (@(posedge clk) disable iff (!checking) tick && rst_n |=> !tick ##1 !tick)
   else $error("ticks closer than three cycles");
 
   // Aiding multiplier and rate clamp
   a_aid_carrier :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    product_ready |-> aid_carrier == carrier_multiplied)
   else $error("aiding result for carrier %0d, issued %0d", aid_carrier, carrier_multiplied);
 
   a_aid_term :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    product_ready |-> longint'(aid_term) == expected_term)
   else $error("aiding term %0d, expected %0d", $sampled(aid_term), $sampled(expected_term));
 
   a_rate_clamp :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
                    rate_valid |-> longint'(rate) == clamped_rate[CLAMP_STAGES-1])
   else
     $error("code rate %0h, expected %0h", $sampled(rate), $sampled(clamped_rate[CLAMP_STAGES-1]));

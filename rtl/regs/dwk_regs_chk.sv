@@ -41,6 +41,30 @@ module dwk_regs_chk
     input logic             irq
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   // disable iff sees rst_n after the edge, so every antecedent also tests
   // the sampled rst_n, which keeps attempts from starting in a reset cycle.
 
@@ -56,27 +80,27 @@ module dwk_regs_chk
   else $error("pslverr without pready");
 
   a_ready_in_access :
-  assert property (@(posedge clk) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (!checking) pready |-> psel && penable)
   else $error("pready outside an access phase");
 
   a_no_wait_state :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && decode_fire && decode_local && !penable ##1 psel && penable |-> pready)
   else $error("register access with a wait state");
 
   a_no_decode_while_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) decode_fire |-> !busy)
+  assert property (@(posedge clk) disable iff (!checking) decode_fire |-> !busy)
   else $error("transfer decoded while another is open");
 
   // ===========================================================================
   // Forwarding
   // ===========================================================================
   a_one_port :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(forward_req))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(forward_req))
   else $error("forwarded to more than one port");
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && forward_req != '0 && (forward_req & forward_ack) == '0
       |=> forward_req == $past(
       forward_req
@@ -84,7 +108,7 @@ module dwk_regs_chk
   else $error("forwarded request dropped before its answer");
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && forward_req != '0 && (forward_req & forward_ack) == '0
       |=> $stable(
       {forward_addr, forward_wdata, forward_strb, forward_write}
@@ -92,7 +116,7 @@ module dwk_regs_chk
   else $error("forwarded request changed before its answer");
 
   a_request_released :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && (forward_req & forward_ack) != '0 |=> forward_req == '0)
   else $error("forwarded request held after its answer");
 
@@ -101,20 +125,20 @@ module dwk_regs_chk
   // ===========================================================================
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_band
     a_request_pulse :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && commit_req[b] |=> !commit_req[b])
+    assert property (@(posedge clk) disable iff (!checking) rst_n && commit_req[b] |=> !commit_req[b])
     else $error("band %0d commit request longer than one cycle", b);
 
     a_request_pending :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) commit_req[b] |-> pending[b])
+    assert property (@(posedge clk) disable iff (!checking) commit_req[b] |-> pending[b])
     else $error("band %0d commit request without a pending commit", b);
 
     a_request_once :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         rst_n && commit_req[b] |=> !commit_req[b] until !pending[b])
     else $error("band %0d second request in one commit", b);
 
     a_staging_held :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+    assert property (@(posedge clk) disable iff (!checking) $past(
         rst_n
     ) && pending[b] && $past(
         pending[b]
@@ -130,7 +154,7 @@ module dwk_regs_chk
   // Interrupts
   // ===========================================================================
   a_irq_registered :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+  assert property (@(posedge clk) disable iff (!checking) $past(
       rst_n
   ) |-> irq == $past(
       (irq_status & irq_enable) != '0
@@ -138,7 +162,7 @@ module dwk_regs_chk
   else $error("irq is not the registered OR of the enabled causes");
 
   a_set_wins :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && cause_set != '0 |=> (irq_status & $past(
       cause_set
   )) == $past(

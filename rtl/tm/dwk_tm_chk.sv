@@ -55,6 +55,30 @@ module dwk_tm_chk
     input logic [TIME_W-1:0] t_now
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   logic [POINTER_W-1:0] held;
   logic [POINTER_W-1:0] visible;
   logic [          1:0] headers;
@@ -83,23 +107,23 @@ module dwk_tm_chk
   // Register bus
   // ===========================================================================
   a_ack_with_req :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ack |-> req)
+  assert property (@(posedge clk) disable iff (!checking) ack |-> req)
   else $error("tm answers without a request");
 
   a_request_gap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && ack |=> !req)
+  assert property (@(posedge clk) disable iff (!checking) rst_n && ack |=> !req)
   else $error("request raised again in the cycle after its answer");
 
   a_ack_single :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && ack |=> !ack)
+  assert property (@(posedge clk) disable iff (!checking) rst_n && ack |=> !ack)
   else $error("tm answers twice");
 
   a_err_with_ack :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) err |-> ack)
+  assert property (@(posedge clk) disable iff (!checking) err |-> ack)
   else $error("tm error without an answer");
 
   a_rdata_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !ack |-> rdata == '0)
+  assert property (@(posedge clk) disable iff (!checking) !ack |-> rdata == '0)
   else $error("tm read data outside an answer");
 
   a_quiet_in_reset :
@@ -110,15 +134,15 @@ module dwk_tm_chk
   // Measurement FIFO
   // ===========================================================================
   a_held_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) held <= POINTER_W'(FIFO_WORDS))
+  assert property (@(posedge clk) disable iff (!checking) held <= POINTER_W'(FIFO_WORDS))
   else $error("measurement FIFO holds %0d words", held);
 
   a_visible_inside :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) visible <= held)
+  assert property (@(posedge clk) disable iff (!checking) visible <= held)
   else $error("visible pointer ahead of the write pointer");
 
   a_visible_whole :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+  assert property (@(posedge clk) disable iff (!checking) $past(
       rst_n
   ) && visible_pointer != $past(
       visible_pointer
@@ -128,18 +152,18 @@ module dwk_tm_chk
   else $error("visible pointer moved inside an epoch");
 
   a_settled_between :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !collecting |-> visible == held)
+  assert property (@(posedge clk) disable iff (!checking) !collecting |-> visible == held)
   else $error("words written outside a collection");
 
   a_pop_visible :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop |-> visible != '0)
+  assert property (@(posedge clk) disable iff (!checking) pop |-> visible != '0)
   else $error("pop of a word that is not visible");
 
   // ===========================================================================
   // Collection
   // ===========================================================================
   a_epoch_strobe :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+  assert property (@(posedge clk) disable iff (!checking) $past(
       rst_n
   ) |-> epoch_out == $past(
       epoch
@@ -147,31 +171,31 @@ module dwk_tm_chk
   else $error("epoch_out is not the epoch strobe one cycle later");
 
   a_epoch_spacing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) epoch |-> !collecting)
+  assert property (@(posedge clk) disable iff (!checking) epoch |-> !collecting)
   else $error("epoch during a collection");
 
   a_collect_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       rst_n && epoch && fits |-> ##[1:COLLECT_LIMIT] ready)
   else $error("collection not done within %0d cycles", COLLECT_LIMIT);
 
   a_one_header :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ready |-> headers == 2'd1)
+  assert property (@(posedge clk) disable iff (!checking) ready |-> headers == 2'd1)
   else $error("epoch written with %0d headers", headers);
 
   a_reads_in_collection :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_req |-> issuing && collecting)
+  assert property (@(posedge clk) disable iff (!checking) rd_req |-> issuing && collecting)
   else $error("latch read outside a collection");
 
   a_writes_in_collection :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) write_en |-> collecting)
+  assert property (@(posedge clk) disable iff (!checking) write_en |-> collecting)
   else $error("FIFO write outside a collection");
 
   // ===========================================================================
   // PPS and events
   // ===========================================================================
   a_pps_rise :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+  assert property (@(posedge clk) disable iff (!checking) $past(
       rst_n
   ) && $rose(
       pps_out
@@ -187,24 +211,24 @@ module dwk_tm_chk
   assign pps_late   = below_margin(pps_time, t_now, 8'(PPS_MARGIN));
 
   a_epoch_late_check :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) epoch_arm |-> epoch_arm_late == epoch_late)
+  assert property (@(posedge clk) disable iff (!checking) epoch_arm |-> epoch_arm_late == epoch_late)
   else $error("epoch late check disagrees with the count");
 
   a_pps_late_check :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pps_arm |-> pps_arm_late == pps_late)
+  assert property (@(posedge clk) disable iff (!checking) pps_arm |-> pps_arm_late == pps_late)
   else $error("PPS late check disagrees with the count");
 
   a_event_level :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) event_level <= 4'd8)
+  assert property (@(posedge clk) disable iff (!checking) event_level <= 4'd8)
   else $error("event FIFO holds %0d tags", event_level);
 
   a_event_pointers :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       event_level[2:0] == event_write_pointer - event_read_pointer)
   else $error("event FIFO level and pointers disagree");
 
   a_event_drop_full :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+  assert property (@(posedge clk) disable iff (!checking) $past(
       rst_n
   ) && event_overflow |-> $past(
       event_level
@@ -212,7 +236,7 @@ module dwk_tm_chk
   else $error("event tag dropped with room in the FIFO");
 
   a_event_outcome :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(event_tagged && event_overflow))
+  assert property (@(posedge clk) disable iff (!checking) !(event_tagged && event_overflow))
   else $error("event tag both stored and dropped");
 
 endmodule

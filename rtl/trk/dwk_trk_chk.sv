@@ -37,6 +37,30 @@ module dwk_trk_chk
     input logic [         31:0]                   bus_rdata
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam int BUS_LIMIT = 32;
   localparam int SLOTS = NUM_BANDS * NUM_CHANNELS;
   localparam int UPDATE_LIMIT = 1000;
@@ -117,21 +141,21 @@ module dwk_trk_chk
   // Queue
   // ===========================================================================
   a_pop_queued :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop |-> head_queued)
+  assert property (@(posedge clk) disable iff (!checking) pop |-> head_queued)
   else $error("loops served band %0d channel %0d, which has no request", head_band, head_channel);
 
   a_pop_oldest :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop |-> head_oldest)
+  assert property (@(posedge clk) disable iff (!checking) pop |-> head_oldest)
   else $error("loops served band %0d channel %0d out of arrival order", head_band, head_channel);
 
   a_pop_flags :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       pop |-> head_dump == model_dump[head_band][head_channel] &&
               head_commit == model_commit[head_band][head_channel])
   else $error("request flags of band %0d channel %0d lost", head_band, head_channel);
 
   a_overrun :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       queue_overrun == |(req_dump & model_dump & ~popped))
   else $error("loop overrun %0b on the wrong dump", queue_overrun);
 
@@ -149,7 +173,7 @@ module dwk_trk_chk
       end
 
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) passed < SLOTS)
+      assert property (@(posedge clk) disable iff (!checking) passed < SLOTS)
       else $error("band %0d channel %0d waited behind %0d others", b, c, passed);
 
       // Served within one integration at the shortest
@@ -164,7 +188,7 @@ module dwk_trk_chk
       end
 
       a_service_time :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waited < SERVICE_LIMIT)
+      assert property (@(posedge clk) disable iff (!checking) waited < SERVICE_LIMIT)
       else $error("band %0d channel %0d waited %0d cycles for service", b, c, waited);
     end
   end
@@ -194,7 +218,7 @@ module dwk_trk_chk
       end
 
       a_served_time :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) elapsed < SERVICE_LIMIT)
+      assert property (@(posedge clk) disable iff (!checking) elapsed < SERVICE_LIMIT)
       else $error("band %0d channel %0d served %0d cycles after its request", b, c, elapsed);
     end
   end
@@ -210,31 +234,31 @@ module dwk_trk_chk
     assign commit_single = $onehot(req_commit[b]) && !commit_outstanding[b];
 
     m_one_commit :
-    assume property (@(posedge clk) disable iff (rst_n !== 1'b1) commit_raised |-> commit_single)
+    assume property (@(posedge clk) disable iff (!checking) commit_raised |-> commit_single)
     else $error("band %0d raised a commit while one is pending", b);
 
     a_taken_pending :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) taken[b] |-> commit_in_service[b])
+    assert property (@(posedge clk) disable iff (!checking) taken[b] |-> commit_in_service[b])
     else $error("band %0d commit taken while none is in service", b);
 
     a_read_data :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_req[b] && rd_gnt[b] |=> rd_valid[b])
+    assert property (@(posedge clk) disable iff (!checking) rd_req[b] && rd_gnt[b] |=> rd_valid[b])
     else $error("band %0d dump read granted without data", b);
   end
 
   a_taken_one_band :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(taken))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(taken))
   else $error("commits of two bands taken at once");
 
   // ===========================================================================
   // Band ports
   // ===========================================================================
   a_one_read :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(rd_req))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(rd_req))
   else $error("dump reads of two bands at once");
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(wr_req))
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(wr_req))
   else $error("pending-word writes to two bands at once");
 
   // ===========================================================================
@@ -254,11 +278,11 @@ module dwk_trk_chk
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_lock_band
     for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lock_channel
       a_loss_on_fall :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) lock_loss[b][c] |-> lock_fell[b][c])
+      assert property (@(posedge clk) disable iff (!checking) lock_loss[b][c] |-> lock_fell[b][c])
       else $error("lock loss of band %0d channel %0d without a falling flag", b, c);
 
       a_flags_need_state :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      assert property (@(posedge clk) disable iff (!checking)
           !state_valid[b][c] |-> !carrier_lock[b][c] && !code_lock[b][c])
       else $error("lock flag of band %0d channel %0d without loop state", b, c);
     end
@@ -282,19 +306,19 @@ module dwk_trk_chk
   else $error("register window answered in reset");
 
   a_bus_ack_with_req :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bus_ack |-> bus_req)
+  assert property (@(posedge clk) disable iff (!checking) bus_ack |-> bus_req)
   else $error("register window ack without a request");
 
   a_bus_ack_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bus_ack |=> !bus_ack)
+  assert property (@(posedge clk) disable iff (!checking) bus_ack |=> !bus_ack)
   else $error("register window ack longer than a cycle");
 
   a_bus_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bus_wait < BUS_LIMIT)
+  assert property (@(posedge clk) disable iff (!checking) bus_wait < BUS_LIMIT)
   else $error("register window took more than %0d cycles", BUS_LIMIT);
 
   a_bus_error_data :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bus_ack && bus_err |-> bus_rdata == '0)
+  assert property (@(posedge clk) disable iff (!checking) bus_ack && bus_err |-> bus_rdata == '0)
   else $error("register window error with data %h", bus_rdata);
 
 endmodule

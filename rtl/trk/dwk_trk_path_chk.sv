@@ -29,6 +29,30 @@ module dwk_trk_path_chk
     input logic                   runs_finished
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   // Longest busy stretches
   localparam int DIV_LIMIT = 86;
   localparam int FILTER_LIMIT = 32;
@@ -56,40 +80,40 @@ module dwk_trk_path_chk
   end
 
   a_divider_stretch :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) div_stretch < DIV_LIMIT)
+  assert property (@(posedge clk) disable iff (!checking) div_stretch < DIV_LIMIT)
   else $error("divider busy for more than %0d cycles", DIV_LIMIT);
 
   a_filter_stretch :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) filter_stretch < FILTER_LIMIT)
+  assert property (@(posedge clk) disable iff (!checking) filter_stretch < FILTER_LIMIT)
   else $error("filter sums busy for more than %0d cycles", FILTER_LIMIT);
 
   assign coefficient_read = ram_capture && ram_read_word >= W_PLL1 && ram_read_word <= W_DLL2;
 
   a_divider_free :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) div_start |-> !div_busy)
+  assert property (@(posedge clk) disable iff (!checking) div_start |-> !div_busy)
   else $error("divider started while busy");
 
   a_one_product_source :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(port_capture && coefficient_read))
+  assert property (@(posedge clk) disable iff (!checking) !(port_capture && coefficient_read))
   else $error("squares and filter terms sent to the multiplier together");
 
   a_preload_before_products :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) preload |-> !mult_out_valid)
+  assert property (@(posedge clk) disable iff (!checking) preload |-> !mult_out_valid)
   else $error("filter state loaded while a product arrives");
 
   a_product_tag :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       mult_in_valid |-> (mult_in_tag >= MUL_TAG_W'(W_PLL1) && mult_in_tag <= MUL_TAG_W'(W_DLL2)) ||
           mult_in_tag == MUL_SQUARE_I || mult_in_tag == MUL_SQUARE_Q)
   else $error("product with tag %0d", mult_in_tag);
 
   a_filter_quiet :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       filter_sum || filter_words |-> !mult_out_valid && !ram_capture)
   else $error("filter step while a product or a word arrives");
 
   a_runs_cleared :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) update_begin |=> !runs_finished)
+  assert property (@(posedge clk) disable iff (!checking) update_begin |=> !runs_finished)
   else $error("CORDIC runs of an earlier update counted");
 
   // ===========================================================================
@@ -139,31 +163,31 @@ module dwk_trk_path_chk
   end
 
   a_cordic_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cordic_busy == (cordic_left != 0))
+  assert property (@(posedge clk) disable iff (!checking) cordic_busy == (cordic_left != 0))
   else $error("CORDIC busy %0b with %0d cycles left", cordic_busy, cordic_left);
 
   a_cordic_done :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cordic_done == cordic_finish)
+  assert property (@(posedge clk) disable iff (!checking) cordic_done == cordic_finish)
   else $error("CORDIC done %0b off its latency", cordic_done);
 
   a_divider_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) div_busy == (div_left != 0))
+  assert property (@(posedge clk) disable iff (!checking) div_busy == (div_left != 0))
   else $error("divider busy %0b with %0d cycles left", div_busy, div_left);
 
   a_divider_done :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) div_done == div_finish)
+  assert property (@(posedge clk) disable iff (!checking) div_done == div_finish)
   else $error("divider done %0b off its latency", div_done);
 
   a_product_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) mult_busy == (mult_valid != '0))
+  assert property (@(posedge clk) disable iff (!checking) mult_busy == (mult_valid != '0))
   else $error("multiplier busy %0b with valid stages %b", mult_busy, mult_valid);
 
   a_product_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) mult_out_valid == mult_valid[MULT_STAGES-1])
+  assert property (@(posedge clk) disable iff (!checking) mult_out_valid == mult_valid[MULT_STAGES-1])
   else $error("product out of its pipeline slot");
 
   a_product_out_tag :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       mult_out_valid |-> mult_out_tag == mult_tag[MULT_STAGES-1])
   else $error("product with tag %0d, expected %0d", mult_out_tag, mult_tag[MULT_STAGES-1]);
 

@@ -23,6 +23,30 @@ module dwk_trk_queue_chk
     input logic [    PAIRS-1:0]                   ahead
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam int COUNT_W = $clog2(SLOTS + 1);
 
   function automatic int pair(int i, int j);
@@ -128,39 +152,39 @@ module dwk_trk_queue_chk
   end
 
   a_order_transitive :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) order_transitive)
+  assert property (@(posedge clk) disable iff (!checking) order_transitive)
   else $error("loop queue order is not transitive over queued slots %b", slot_queued);
 
   a_order_arrival :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) order_matches)
+  assert property (@(posedge clk) disable iff (!checking) order_matches)
   else $error("loop queue order differs from arrival order");
 
   a_head_oldest :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) head_valid |-> head_oldest)
+  assert property (@(posedge clk) disable iff (!checking) head_valid |-> head_oldest)
   else $error("loop queue head %b has a queued slot ahead of it", slot_head);
 
   // ===========================================================================
   // Entries and head
   // ===========================================================================
   a_queued_model :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) slot_queued == model_queued)
+  assert property (@(posedge clk) disable iff (!checking) slot_queued == model_queued)
   else $error("loop queue holds %b where requests left %b", slot_queued, model_queued);
 
   a_head_single :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) head_valid |-> $onehot(slot_head))
+  assert property (@(posedge clk) disable iff (!checking) head_valid |-> $onehot(slot_head))
   else $error("loop queue head %b is not one slot", slot_head);
 
   a_head_queued :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       head_valid |-> (slot_head & ~slot_queued) == '0)
   else $error("loop queue head %b is not queued", slot_head);
 
   a_pop_head_queued :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop |-> (slot_head & slot_queued) != '0)
+  assert property (@(posedge clk) disable iff (!checking) pop |-> (slot_head & slot_queued) != '0)
   else $error("loop queue popped without a queued head");
 
   a_pop_dump :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       pop |-> head_dump == |(dump_flag & head_select))
   else $error("loop queue head dump flag lost");
 
@@ -181,7 +205,7 @@ module dwk_trk_queue_chk
     end
 
     a_wait_ahead :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!checking)
         slot_queued[slot] |-> 32'(passed) + 32'(older[slot]) < SLOTS)
     else $error("loop queue slot %0d passed by %0d with %0d ahead", slot, passed, older[slot]);
   end

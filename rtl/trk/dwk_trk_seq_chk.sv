@@ -41,6 +41,30 @@ module dwk_trk_seq_chk
     input logic                          runs_finished
 );
 
+  // Checks start once the unit has been reset, because it runs from unknown
+  // or random state until the reset tree delivers its reset. The flags are
+  // checker variables with a start value, so random start states leave them.
+  // Checking starts one edge after the reset edge, because disable iff reads
+  // the flags after an edge and the values sampled at the reset edge itself
+  // are still those of the start state.
+  bit   reset_seen;
+  bit   reset_settled;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_settled = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen <= 1'b1;
+    end
+    reset_settled <= reset_seen;
+  end
+
+  assign checking = reset_settled && rst_n === 1'b1;
+
   localparam int UPDATE_LIMIT = 1000;
   localparam int WRITE_FIELDS_W = 3 + 32 + 32 + SLEW_W;
 
@@ -58,11 +82,11 @@ module dwk_trk_seq_chk
   end
 
   a_service_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> elapsed < UPDATE_LIMIT)
+  assert property (@(posedge clk) disable iff (!checking) busy |-> elapsed < UPDATE_LIMIT)
   else $error("loop request served for more than %0d cycles", UPDATE_LIMIT);
 
   a_service_count :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> 32'(service_cycles) == elapsed)
+  assert property (@(posedge clk) disable iff (!checking) busy |-> 32'(service_cycles) == elapsed)
   else $error("update cycle count %0d, counted %0d", service_cycles, elapsed);
 
   // Steps and their limits, as the service proof takes them. A step is a
@@ -159,7 +183,7 @@ module dwk_trk_seq_chk
   end
 
   a_step_stay :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> stay < step_limit(
+  assert property (@(posedge clk) disable iff (!checking) busy |-> stay < step_limit(
       state
   ) + step_held)
   else $error("state %0d word %0d run %0d held for %0d cycles", state, word, run, stay + 1);
@@ -178,19 +202,19 @@ module dwk_trk_seq_chk
   end
 
   a_step_legal :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> step_legal)
+  assert property (@(posedge clk) disable iff (!checking) busy |-> step_legal)
   else $error("state %0d with word %0d and run %0d out of range", state, word, run);
 
   a_step_budget :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> 32'(service_cycles) <= budget_limit)
+  assert property (@(posedge clk) disable iff (!checking) busy |-> 32'(service_cycles) <= budget_limit)
   else $error("update at %0d cycles in state %0d word %0d", service_cycles, state, word);
 
   a_pop_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop |-> !busy)
+  assert property (@(posedge clk) disable iff (!checking) pop |-> !busy)
   else $error("request taken from the queue while one is served");
 
   a_taken_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) taken |=> !taken)
+  assert property (@(posedge clk) disable iff (!checking) taken |=> !taken)
   else $error("commit taken twice");
 
   // ===========================================================================
@@ -201,17 +225,17 @@ module dwk_trk_seq_chk
   assign read_waiting = rd_req && !rd_gnt;
 
   a_read_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) read_waiting |=> rd_req && $stable(
+  assert property (@(posedge clk) disable iff (!checking) read_waiting |=> rd_req && $stable(
       rd_word
   ))
   else $error("dump read dropped or changed before its grant");
 
   a_read_word :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_req |-> 32'(rd_word) < DUMP_WORDS)
+  assert property (@(posedge clk) disable iff (!checking) rd_req |-> 32'(rd_word) < DUMP_WORDS)
   else $error("dump read of word %0d", rd_word);
 
   a_read_expected :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_valid |-> port_pending)
+  assert property (@(posedge clk) disable iff (!checking) rd_valid |-> port_pending)
   else $error("dump data that was not read");
 
   // ===========================================================================
@@ -243,16 +267,16 @@ module dwk_trk_seq_chk
   end
 
   a_write_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       write_waiting |=> wr_req && write_fields === write_fields_before)
   else $error("pending-word write dropped or changed before its grant");
 
   a_write_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wr_req |-> !write_unknown)
+  assert property (@(posedge clk) disable iff (!checking) wr_req |-> !write_unknown)
   else $error("pending-word write with unknown data");
 
   a_write_something :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       wr_req |-> wr_carrier_en || wr_code_en || wr_slew_en)
   else $error("pending-word write with no word");
 
@@ -260,15 +284,15 @@ module dwk_trk_seq_chk
   // Loop RAM and CORDIC
   // ===========================================================================
   a_ram_word :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ram_req |-> ram_word <= W_LAST_STATE)
+  assert property (@(posedge clk) disable iff (!checking) ram_req |-> ram_word <= W_LAST_STATE)
   else $error("loop RAM access to word %0d", ram_word);
 
   a_ram_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({ram_req, ram_write}))
+  assert property (@(posedge clk) disable iff (!checking) !$isunknown({ram_req, ram_write}))
   else $error("loop RAM request unknown");
 
   a_cordic_idle :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cordic_start |-> !cordic_busy)
+  assert property (@(posedge clk) disable iff (!checking) cordic_start |-> !cordic_busy)
   else $error("CORDIC started while busy");
 
   // ===========================================================================
@@ -324,7 +348,7 @@ module dwk_trk_seq_chk
       (cordic_left != 0 || cordic_done || runs_finished);
 
   a_engine_wait :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> engine_waits)
+  assert property (@(posedge clk) disable iff (!checking) busy |-> engine_waits)
   else
     $error(
         "state %0d waited %0d cycles with CORDIC %0d and divider %0d left",
@@ -335,12 +359,12 @@ module dwk_trk_seq_chk
     );
 
   a_last_run_ending :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!checking)
       busy && state >= 5'd12 && state <= 5'd20 |-> last_run_ending)
   else $error("state %0d after the last run without the runs ending", state);
 
   a_pending_valid :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) port_pending == rd_valid)
+  assert property (@(posedge clk) disable iff (!checking) port_pending == rd_valid)
   else $error("dump read pending %b with read data %b", port_pending, rd_valid);
 
 endmodule
