@@ -26,7 +26,8 @@ enum command {
     COMMAND_ERROR,
     COMMAND_NOTE,
     COMMAND_STROBES,
-    COMMAND_DONE
+    COMMAND_DONE,
+    COMMAND_RESET
 };
 
 static struct {
@@ -70,6 +71,7 @@ static void tb_wait(int cycles)
     post(COMMAND_WAIT, cycles, 0, 0, 0, NULL);
 }
 
+/* Cycles since edge r of the latest reset */
 static int tb_cycles(void)
 {
     post(COMMAND_CYCLES, 0, 0, 0, 0, NULL);
@@ -91,6 +93,12 @@ static void tb_strobes(int on)
     post(COMMAND_STROBES, on, 0, 0, 0, NULL);
 }
 
+/* rst_n low for that many edges, then the next transfer set up at edge r + 2 */
+static void tb_reset(int cycles)
+{
+    post(COMMAND_RESET, cycles, 0, 0, 0, NULL);
+}
+
 #define BLOCK_CORE 1
 #define BLOCK_HIST 2
 #define BLOCK_ACQ  4
@@ -99,7 +107,8 @@ static void tb_strobes(int on)
 #define CHANNELS          12
 #define FORWARD_LIMIT     32
 #define COMMIT_LIMIT      100000
-#define CLEAR_CYCLES      4096
+#define READY_CYCLE       4097
+#define RESET_CYCLES      4
 #define ALL_ONES          0xFFFFFFFFu
 
 enum access { RO, RW, W1C };
@@ -859,7 +868,7 @@ static void check_code_clear(void)
         struct result status = transfer(0, control + DWK_CODE_STATUS, 0, 0, FORWARDED);
         struct result word = transfer(0, window + DWK_CODE_LOW(7), 0, 0, FORWARDED);
         struct result write = transfer(1, window + DWK_CODE_LOW(7), 0x1234, 0xF, FORWARDED);
-        if (tb_cycles() > CLEAR_CYCLES - 64) {
+        if (tb_cycles() > READY_CYCLE - 64) {
             fail("band %d: the clear checks came too late (cycle %d)", band, tb_cycles());
             continue;
         }
@@ -870,6 +879,39 @@ static void check_code_clear(void)
         if (!word.error || word.value != 0 || !write.error) {
             fail("band %d: code window during the clear: read %08x PSLVERR %d, write PSLVERR %d",
                  band, word.value, word.error, write.error);
+        }
+    }
+}
+
+/* A CODE_STATUS read returns the value of its setup cycle */
+static void check_ready_cycle(int band, int cycle, uint32_t expected)
+{
+    uint32_t control = DWK_CODE_CTRL_BASE(band);
+    if (tb_cycles() > cycle) {
+        fail("band %d: CODE_STATUS read wanted in cycle %d, already in %d", band, cycle,
+             tb_cycles());
+        return;
+    }
+    tb_wait(cycle - tb_cycles());
+    expect_read("CODE_STATUS at the end of the clear", control + DWK_CODE_STATUS, expected,
+                ALL_ONES, 0, FORWARDED);
+}
+
+/* READY rises in cycle r + 4,097 of every reset, also one that meets a clear.
+ * Each band gets the cycle before and the cycle itself, one reset apart, and
+ * a reset halfway through the clear in between. */
+static void check_ready_edge(void)
+{
+    for (int band = 0; band < bands; band++) {
+        note("band %d: READY at the end of the clear", band);
+        check_ready_cycle(band, READY_CYCLE - 1, 0);
+        tb_reset(RESET_CYCLES);
+        tb_wait(READY_CYCLE / 2);
+        tb_reset(RESET_CYCLES);
+        check_code_clear();
+        check_ready_cycle(band, READY_CYCLE, DWK_CODE_STATUS_READY);
+        if (band + 1 < bands) {
+            tb_reset(RESET_CYCLES);
         }
     }
 }
@@ -894,8 +936,8 @@ static void check_code(void)
         {"CODE_SCRUB", DWK_CODE_SCRUB, RW, 0, ALL_ONES, DWK_CODE_SCRUB_MASK},
     };
 
-    if (tb_cycles() < CLEAR_CYCLES + 200) {
-        tb_wait(CLEAR_CYCLES + 200 - tb_cycles());
+    if (tb_cycles() < READY_CYCLE + 200) {
+        tb_wait(READY_CYCLE + 200 - tb_cycles());
     }
     for (int band = 0; band < bands; band++) {
         uint32_t control = DWK_CODE_CTRL_BASE(band);
@@ -1005,6 +1047,7 @@ static void *run_checks(void *unused)
 
     if (chosen_blocks & BLOCK_CODE) {
         check_code_clear();
+        check_ready_edge();
     }
     if (chosen_blocks & BLOCK_CORE) {
         check_global();

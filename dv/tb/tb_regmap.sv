@@ -42,6 +42,42 @@ module tb_regmap;
   end
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+  // The logic takes rst_n two edges late. With rst_n sampled low at edge e,
+  // the APB outputs must be low in cycle e + 1, and irq, pps_out and epoch_out
+  // in cycle e + 2.
+
+  logic [2:0] rst_n_edges = 3'b111;
+
+  always @(posedge clk) begin
+    rst_n_edges <= {rst_n_edges[1:0], rst_n};
+    #1;
+    if (!rst_n_edges[1] && {pready, pslverr, prdata} !== '0) begin
+      errors++;
+      $error("cycle %0d in reset: PREADY %b PSLVERR %b PRDATA %08x", cycle, pready, pslverr,
+             prdata);
+    end
+    if (!rst_n_edges[2] && {irq, pps_out, epoch_out} !== '0) begin
+      errors++;
+      $error("cycle %0d in reset: irq %b pps_out %b epoch_out %b", cycle, irq, pps_out,
+             epoch_out);
+    end
+  end
+
+  // rst_n is sampled low from the next edge f to edge r - 1 = f + cycles - 1.
+  // The C side counts cycles from edge r, and its next transfer is set up at
+  // edge r + 2, the first edge out of reset.
+  task automatic hold_reset(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    reset_cycle = cycle;
+    @(posedge clk);
+  endtask
+
+  // ===========================================================================
   // Services for the C side
   // ===========================================================================
 
@@ -53,6 +89,7 @@ module tb_regmap;
   localparam int COMMAND_NOTE = 5;
   localparam int COMMAND_STROBES = 6;
   localparam int COMMAND_DONE = 7;
+  localparam int COMMAND_RESET = 8;
 
   import "DPI-C" function int regmap_start(
     input int bands,
@@ -150,6 +187,10 @@ module tb_regmap;
           strobes_on = arguments[0] != 0;
           regmap_reply(0, 0, 0);
         end
+        COMMAND_RESET: begin
+          hold_reset(arguments[0]);
+          regmap_reply(0, 0, 0);
+        end
         COMMAND_DONE: begin
           transfers = arguments[0];
           regmap_reply(0, 0, 0);
@@ -186,10 +227,7 @@ module tb_regmap;
     end
 
     // No strobes at all, so the sample count stays at zero
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-    reset_cycle = cycle;
+    hold_reset(RESET_CYCLES);
 
     if (regmap_start(NUM_BANDS, blocks, $urandom) != 0) begin
       $fatal(1, "the register checks did not start");
