@@ -50,6 +50,28 @@ module tb_hist;
   `include "tb_apb.svh"
 
   // ===========================================================================
+  // Outputs in reset
+  // ===========================================================================
+  // The logic takes rst_n two edges late. With rst_n sampled low at edge e,
+  // the APB outputs must be low in cycle e + 1, and irq, pps_out and epoch_out
+  // in cycle e + 2.
+
+  logic [2:0] rst_n_edges = 3'b111;
+
+  always @(posedge clk) begin
+    rst_n_edges <= {rst_n_edges[1:0], rst_n};
+    #1;
+    if (!rst_n_edges[1] && {pready, pslverr, prdata} !== '0) begin
+      fail($sformatf("cycle %0d in reset: PREADY %b PSLVERR %b PRDATA %08x", cycle, pready,
+                     pslverr, prdata));
+    end
+    if (!rst_n_edges[2] && {irq, pps_out, epoch_out} !== '0) begin
+      fail($sformatf("cycle %0d in reset: irq %b pps_out %b epoch_out %b", cycle, irq, pps_out,
+                     epoch_out));
+    end
+  end
+
+  // ===========================================================================
   // Front end
   // ===========================================================================
 
@@ -81,14 +103,17 @@ module tb_hist;
   // APB
   // ===========================================================================
 
-  // Reset, strobes still coming and ignored, then a read in the first cycle after it
-  task automatic reset_block(input int cycles, input logic [ADDR_W-1:0] address,
-                             input logic [31:0] expected);
-    logic [31:0] value;
-    logic error;
+  // rst_n is sampled low at the next cycles edges, and the task returns 1 ns
+  // after edge r + 1, so a transfer that follows is set up at edge r + 2. With
+  // strobes set, a strobe every third edge with full-scale codes runs on to
+  // edge r + 1, and the front end must ignore or lose each one.
+  task automatic hold_reset(input int cycles, input bit strobes);
     rst_n = 1'b0;
-    for (int index = 0; index < cycles; index++) begin
-      fe_strobe = (index % 3 == 0) ? '1 : '0;
+    for (int index = 0; index <= cycles + 1; index++) begin
+      if (index == cycles) begin
+        rst_n = 1'b1;
+      end
+      fe_strobe = (strobes && (cycles + 1 - index) % 3 == 0) ? '1 : '0;
       fe_i = {NUM_BANDS{4'h7}};
       fe_q = {NUM_BANDS{4'h8}};
       step();
@@ -96,7 +121,15 @@ module tb_hist;
     fe_strobe = '0;
     fe_i = '0;
     fe_q = '0;
-    rst_n = 1'b1;
+  endtask
+
+  // Reset in mid-traffic, then a read set up at edge r + 2, the first edge out
+  // of reset
+  task automatic reset_block(input int cycles, input logic [ADDR_W-1:0] address,
+                             input logic [31:0] expected);
+    logic [31:0] value;
+    logic error;
+    hold_reset(cycles, 1'b1);
     apb(1'b0, address, '0, value, error);
     if (error !== 1'b0 || value !== expected) begin
       fail($sformatf(
@@ -176,9 +209,7 @@ module tb_hist;
       $fatal(1, "cannot open samples.hex or script.txt in %s", test_dir);
     end
 
-    step(RESET_CYCLES);
-    rst_n = 1'b1;
-    step(2);
+    hold_reset(RESET_CYCLES, 1'b0);
 
     while ($fgets(
         line, script_file
