@@ -105,6 +105,35 @@ module tb_acq;
   `include "tb_apb.svh"
 
   // ===========================================================================
+  // Reset as the logic sees it
+  // ===========================================================================
+  // The logic takes rst_n two edges late. With rst_n sampled low at edge e,
+  // the APB outputs must be low in cycle e + 1, and irq, pps_out and epoch_out
+  // in cycle e + 2. A strobe at edge e is a tick when rst_n was high at edge
+  // e - 2.
+
+  logic [2:0] rst_n_edges = 3'b111;
+  longint unsigned ticks = 0;
+
+  always @(posedge clk) begin
+    rst_n_edges <= {rst_n_edges[1:0], rst_n};
+    if (!rst_n_edges[1]) begin
+      ticks <= 0;
+    end else if (fe_strobe[0]) begin
+      ticks <= ticks + 1;
+    end
+    #1;
+    if (!rst_n_edges[1] && {pready, pslverr, prdata} !== '0) begin
+      fail($sformatf("cycle %0d in reset: PREADY %b PSLVERR %b PRDATA %08x", cycle, pready,
+                     pslverr, prdata));
+    end
+    if (!rst_n_edges[2] && {irq, pps_out, epoch_out} !== '0) begin
+      fail($sformatf("cycle %0d in reset: irq %b pps_out %b epoch_out %b", cycle, irq, pps_out,
+                     epoch_out));
+    end
+  end
+
+  // ===========================================================================
   // Setup from the model
   // ===========================================================================
 
@@ -194,23 +223,30 @@ module tb_acq;
   // Front end: one tick every three cycles from samples.hex
   // ===========================================================================
 
+  // The strobes run from power-up and are sampled at edges 3, 6 and on, with
+  // zero codes until strobes_on. That is set after edge r, so the first sample
+  // of the file is sampled at edge r + 2, the first edge out of reset, and is
+  // the tick of sample 0.
   int sample_file;
   bit strobes_on = 1'b0;
   longint sample_now = 0;
-  int slot = 0;
+  int slot = 1;
 
   always @(posedge clk) begin
     logic [7:0] codes;
-    if (!strobes_on) begin
-      fe_strobe <= '0;
-    end else if (slot == 0) begin
-      if ($fscanf(sample_file, "%h\n", codes) != 1) begin
-        $fatal(1, "samples.hex ends after %0d samples", sample_now);
+    if (slot == 0) begin
+      if (strobes_on) begin
+        if ($fscanf(sample_file, "%h\n", codes) != 1) begin
+          $fatal(1, "samples.hex ends after %0d samples", sample_now);
+        end
+        fe_i <= {NUM_BANDS{codes[7:4]}};
+        fe_q <= {NUM_BANDS{codes[3:0]}};
+        sample_now <= sample_now + 1;
+      end else begin
+        fe_i <= '0;
+        fe_q <= '0;
       end
-      fe_i <= {NUM_BANDS{codes[7:4]}};
-      fe_q <= {NUM_BANDS{codes[3:0]}};
       fe_strobe <= '1;
-      sample_now <= sample_now + 1;
       slot <= 2;
     end else begin
       fe_strobe <= '0;
@@ -239,12 +275,17 @@ module tb_acq;
     end
   endtask
 
+  // TIME must hold the count of the latest tick at or before the setup cycle
   task automatic read_time(output longint t);
     logic [31:0] low;
     logic [31:0] high;
+    longint expected = ticks == 0 ? 0 : longint'(ticks) - 1;
     read(TIME_LO, low);
     read(TIME_HI, high);
     t = longint'({high, low});
+    if (t != expected) begin
+      fail($sformatf("TIME %0d, expected %0d from the ticks since reset", t, expected));
+    end
   endtask
 
   // ===========================================================================
@@ -700,6 +741,7 @@ module tb_acq;
 
     step(RESET_CYCLES);
     rst_n = 1'b1;
+    step();
     strobes_on = 1'b1;
     void'($value$plusargs("settle=%d", settle));
     step(settle);

@@ -27,9 +27,14 @@
     end
   end
 
-  // Ticks are counted as the front end counts them
+  // Ticks are counted as the front end counts them. A testbench whose logic
+  // takes rst_n late defines ACQ_SOURCE_RST_N as the reset that logic sees.
+`ifndef ACQ_SOURCE_RST_N
+`define ACQ_SOURCE_RST_N rst_n
+`endif
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!`ACQ_SOURCE_RST_N) begin
       next_t <= 0;
     end else if (fe_strobe[0]) begin
       next_t <= next_t + 1;
@@ -48,12 +53,12 @@
       end
       fe_strobe = '1;
       for (int band = 0; band < NUM_BANDS; band++) begin
-        if (segment_pending[band] && rst_n && next_t % PAIR_SAMPLES == 0) begin
+        if (segment_pending[band] && `ACQ_SOURCE_RST_N && next_t % PAIR_SAMPLES == 0) begin
           segment_pending[band] = 1'b0;
           segment_active[band]  = 1'b1;
           segment_base[band]    = next_t;
         end
-        if (segment_active[band] && rst_n && next_t >= segment_base[band] &&
+        if (segment_active[band] && `ACQ_SOURCE_RST_N && next_t >= segment_base[band] &&
             next_t - segment_base[band] < segment_length[band]) begin
           {fe_i[band], fe_q[band]} = segment[band][next_t-segment_base[band]];
         end else begin

@@ -11,6 +11,7 @@ module tb_acq_top;
   // ===========================================================================
 
   localparam int unsigned ADDR_W = 20;
+  localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned TRANSFER_LIMIT = 64;
   localparam int unsigned FORWARD_LIMIT = TRANSFER_LIMIT;
   localparam bit SCRAMBLE_IDLE = 1'b0;
@@ -73,6 +74,28 @@ module tb_acq_top;
   endfunction
 
   `include "tb_apb.svh"
+
+  // ===========================================================================
+  // Reset as the logic sees it
+  // ===========================================================================
+  // The logic takes rst_n two edges late. With rst_n sampled low at edge e,
+  // the APB outputs must be low in cycle e + 1, and irq, pps_out and epoch_out
+  // in cycle e + 2. The sample source counts ticks with the same delay.
+
+  logic [2:0] rst_n_edges = 3'b111;
+
+  always @(posedge clk) begin
+    rst_n_edges <= {rst_n_edges[1:0], rst_n};
+    #1;
+    if (!rst_n_edges[1] && {pready, pslverr, prdata} !== '0) begin
+      fail($sformatf("in reset: PREADY %b PSLVERR %b PRDATA %08h", pready, pslverr, prdata));
+    end
+    if (!rst_n_edges[2] && {irq, pps_out, epoch_out} !== '0) begin
+      fail($sformatf("in reset: irq %b pps_out %b epoch_out %b", irq, pps_out, epoch_out));
+    end
+  end
+
+`define ACQ_SOURCE_RST_N rst_n_edges[1]
 
   // ===========================================================================
   // Sample source
@@ -428,9 +451,11 @@ module tb_acq_top;
     $fclose(handle);
   endtask
 
+  // The source strobes at edges 4, 7 and on, so edge r + 2 = 7, the first edge
+  // out of reset, has the tick of sample 0
   initial begin
     void'($value$plusargs("test_dir=%s", test_dir));
-    step(6);
+    step(RESET_CYCLES);
     rst_n = 1'b1;
     enable_done();
     run_script({test_dir, "/commands.txt"});
