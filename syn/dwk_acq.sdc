@@ -23,6 +23,11 @@ set unit_delay [expr {$clock_period / 2.0}]
 
 set_input_delay  -clock clk -max $unit_delay [all_inputs -no_clocks]
 set_input_delay  -clock clk -min 0.30        [all_inputs -no_clocks]
+
+# rst_n comes from a register of the reset tree through its voter alone, so
+# it takes the delay of one launch and one gate, not half the period
+set reset_delay 1.00
+set_input_delay  -clock clk -max $reset_delay [get_ports rst_n]
 set_output_delay -clock clk -max $unit_delay [all_outputs]
 set_output_delay -clock clk -min -0.20       [all_outputs]
 
