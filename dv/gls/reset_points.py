@@ -17,6 +17,11 @@ RESET_KIND = re.compile(r"\$_SDFFC?E?_\w+_$")
 DATA_KIND = re.compile(r"\$_DFFE?_\w+_$")
 BIT_INDEX = re.compile(r"\[\d+\]")
 
+# The reset tree carries rst_n and has no reset of its own, but it holds known
+# values once rst_n has been sampled, so its registers are checked with the
+# reset registers.
+TREE_SCOPE = "u_reset."
+
 
 def register_name(instance):
     name = instance[1:] if instance.startswith("\\") else instance
@@ -68,7 +73,7 @@ def main():
             continue
         instance = match.group(2)
         kind = instance.rsplit("$", 1)[-1] if "$" in instance else ""
-        if RESET_KIND.fullmatch("$" + kind):
+        if RESET_KIND.fullmatch("$" + kind) or instance.lstrip("\\").startswith(TREE_SCOPE):
             reset_points.append(instance)
         elif DATA_KIND.fullmatch("$" + kind):
             data_only[register_name(instance)] += 1
@@ -81,6 +86,10 @@ def main():
         return 1
     if not reset_points:
         print("reset_points: no reset register found", file=sys.stderr)
+        return 1
+    tree = [instance for instance in reset_points if instance.lstrip("\\").startswith(TREE_SCOPE)]
+    if not tree:
+        print("reset_points: no register of the reset tree found", file=sys.stderr)
         return 1
 
     held = []
@@ -102,7 +111,8 @@ def main():
     listing = [f"# Data-only registers of {args.netlist.name}, with their bit counts"]
     listing += [f"{name} {count}" for name, count in sorted(data_only.items())]
     args.data_only.write_text("\n".join(listing) + "\n")
-    print(f"{len(reset_points)} reset register bits, {len(reset_points) - len(held)} of them RAM data, "
+    print(f"{len(reset_points)} reset register bits, {len(tree)} of them in the reset tree and "
+          f"{len(reset_points) - len(held)} RAM data, "
           f"{sum(data_only.values())} data-only bits in {len(data_only)} registers")
     return 0
 
