@@ -87,8 +87,9 @@ IRQ_ECC_SINGLE = 18
 IRQ_ECC_DOUBLE = 19
 IRQ_CODE_UNDERRUN = 20
 
-# READY rises 4,096 cycles after reset ends, and the first tick comes one to
-# four cycles after reset
+# READY rises in cycle r + 4,097, where r is the first edge with rst_n high
+# again. The first tick after reset is sampled at edge r + 2 to r + 4, so
+# READY comes 4,093 to 4,095 cycles after it.
 CLEAR_SAMPLES = 1366
 CLEAR_MARGIN = 4
 

@@ -40,6 +40,7 @@ OP_READ_AFTER_RESET = 5
 OP_READ_UNTIL_RESET = 6
 OP_IRQ = 7
 OP_WRITE_PARTIAL = 8
+OP_WRITE_HELD = 9
 
 # Code SRAM backdoor operations (dv/tb/tb_code_checks.sv reads the same numbers)
 BACKDOOR_FLIP = 1
@@ -399,8 +400,11 @@ class Scenario:
             causes = [model.IRQ_STROBE_SKEW]
         self.block.irq_events += [(time, cause) for cause in causes]
 
-    def reset(self, time, cycles=4, first_read=model.ADDR_BAND, expected=0, mask=0):
-        """Reset before sample time of this segment. A read follows in the first cycle."""
+    def reset(self, time, cycles=4, first_read=model.ADDR_BAND, expected=0, mask=0,
+              held_write=None):
+        """Reset before sample time of this segment. A read follows in the first cycle
+        out of reset. With held_write, an (address, data) pair, a write set up while
+        the block is still in reset and held until it completes takes its place."""
         self.finish_segment(time)
         self.strobe(time, STROBE_RESET, cycles)
         first = self.segments[-1].first + time
@@ -409,7 +413,13 @@ class Scenario:
         self.next_epoch = None
         self.time = 0
         self.dump_lines.append("R")
-        self.command(0, OP_READ_AFTER_RESET, first_read, expected, mask)
+        if held_write is None:
+            self.command(0, OP_READ_AFTER_RESET, first_read, expected, mask)
+            return
+        address, data = held_write
+        if not self.block.write(0, address, data & model.MASK32):
+            raise AssertionError(f"held write of {address:#x}: the model refuses it")
+        self.command(0, OP_WRITE_HELD, address, data)
 
     def mask_dumps(self, band, channel, mask):
         """Words compared in this channel's dumps (bit i is word i)."""

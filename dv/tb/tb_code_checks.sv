@@ -110,11 +110,17 @@ module tb_code_checks
   longint unsigned released = 0;
   int open_ops = 0;
 
+  // rst_n as sampled at the last two edges. The block is reset at an edge
+  // when rst_n was low two edges before, and no APB setup is decoded at an
+  // edge when it was low at either of them.
+  logic [1:0] rst_n_seen = '1;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n) begin
+    if (!rst_n_seen[1]) begin
       released <= cycle + 1;
     end
+    rst_n_seen <= {rst_n_seen[0], rst_n};
   end
 
   function automatic bit cleared();
@@ -159,6 +165,11 @@ module tb_code_checks
                                 cycle - setup_cycle));
         end
       end
+    end
+
+    // A transfer held through a reset counts from its decode at edge r + 2
+    if (transfer_open && rst_n_seen != 2'b11) begin
+      setup_cycle = cycle + 1;
     end
   end
 

@@ -19,6 +19,12 @@ module tb_top;
   localparam int unsigned DRAIN_CYCLES = 300_000;
   localparam int unsigned ERROR_LIMIT = 30;
   localparam int unsigned IDLE_MAX = 3;
+  localparam int unsigned FORWARD_LIMIT = 32;
+
+  // Blocks served by the register unit: the global block, and the staging
+  // and commit registers below the channel windows of each band
+  localparam logic [19:0] GLOBAL_END = 20'h01000;
+  localparam logic [19:0] WINDOWS_OFFSET = 20'h00800;
 
   // Command script operations
   localparam int OP_WRITE = 0;
@@ -30,6 +36,7 @@ module tb_top;
   localparam int OP_READ_UNTIL_RESET = 6;
   localparam int OP_IRQ = 7;
   localparam int OP_WRITE_PARTIAL = 8;
+  localparam int OP_WRITE_HELD = 9;
 
   // Strobe script events
   localparam int STROBE_GAP = 1;
@@ -73,9 +80,15 @@ module tb_top;
   longint unsigned cycle = 0;
   longint unsigned max_cycles = 64'd50_000_000;
 
-  // Segment is the number of resets so far, issued the samples strobed in it
+  // Segment is the number of resets that have ended, issued the samples
+  // strobed since. A reset has begun when rst_n is driven low and ends after
+  // its last edge in the block (r + 1), where the segment advances.
   int segment = 0;
+  int resets_begun = 0;
   longint unsigned issued = 0;
+  longint unsigned release_cycle = 0;
+  longint unsigned reset_end_cycle = 0;
+  bit released = 1'b0;
   bit stimulus_done = 1'b0;
   event reset_release;
 
@@ -163,21 +176,35 @@ module tb_top;
     fe_strobe_drive = '0;
   endtask
 
+  // Index i drives edge f + i, and rst_n is sampled high again at edge
+  // r = f + cycles. The block acts on it two edges late, so the strobe at edge
+  // r + 1 must still be ignored and the first tick is driven at edge r + 2.
   task automatic hold_reset(input int cycles);
     rst_n <= 1'b0;
-    for (int index = 0; index < cycles; index++) begin
+    resets_begun++;
+    released = 1'b0;
+    for (int index = 0; index < cycles + 2; index++) begin
+      if (index == cycles) begin
+        rst_n <= 1'b1;
+        released = 1'b1;
+        release_cycle = cycle;
+      end
+
       // Strobes keep coming while the block is in reset and must be ignored
-      fe_strobe_drive = (index % 3 == 0) ? '1 : '0;
+      fe_strobe_drive = (index % 3 == 0 || index == cycles + 1) ? '1 : '0;
       fe_i_drive = '0;
       fe_q_drive = '0;
       @(posedge clk);
     end
     fe_strobe_drive = '0;
-    rst_n <= 1'b1;
     segment++;
     issued = 0;
-    ->reset_release;
+    reset_end_cycle = cycle;
   endtask
+
+  function automatic bit in_reset();
+    return resets_begun != segment;
+  endfunction
 
   initial begin : front_end
     logic [15:0] codes;
@@ -227,17 +254,38 @@ module tb_top;
     end
   end
 
-  // Outputs during reset, checked in every cycle that follows an edge with rst_n low
-  logic rst_n_seen = 1'b0;
+  // Outputs during reset. At edge n the outputs of cycle n - 1 are seen, and
+  // rst_n_seen holds rst_n as sampled at edges n - 1 to n - 3. The APB outputs
+  // are low in cycles f + 1 to r and the others in cycles f + 2 to r + 1.
+  logic [2:0] rst_n_seen = '1;
+  bit apb_known = 1'b0;
+  bit outputs_known = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n_seen && cycle > 1
-        && (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0 || irq !== 1'b0
-            || pps_out !== 1'b0 || epoch_out !== 1'b0)) begin
-      fail($sformatf("in reset: pready %b pslverr %b prdata %08x irq %b pps_out %b epoch_out %b",
-                     pready, pslverr, prdata, irq, pps_out, epoch_out));
+    if (!rst_n_seen[1]) begin
+      apb_known = 1'b1;
+      if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0) begin
+        fail($sformatf("in reset: pready %b pslverr %b prdata %08x in cycle %0d", pready, pslverr,
+                       prdata, cycle - 1));
+      end
     end
-    rst_n_seen <= rst_n;
+    if (!rst_n_seen[2]) begin
+      outputs_known = 1'b1;
+      if (irq !== 1'b0 || pps_out !== 1'b0 || epoch_out !== 1'b0) begin
+        fail($sformatf("in reset: irq %b pps_out %b epoch_out %b in cycle %0d", irq, pps_out,
+                       epoch_out, cycle - 1));
+      end
+    end
+
+    // Unknown only before the power-up reset has reached them
+    if (apb_known && ($isunknown(pready) || (pready === 1'b1 && $isunknown(pslverr)))) begin
+      fail($sformatf("pready %b pslverr %b in cycle %0d", pready, pslverr, cycle - 1));
+    end
+    if (outputs_known && $isunknown({irq, pps_out, epoch_out})) begin
+      fail($sformatf("irq %b pps_out %b epoch_out %b in cycle %0d", irq, pps_out, epoch_out,
+                     cycle - 1));
+    end
+    rst_n_seen <= {rst_n_seen[1:0], rst_n};
   end
 
   // ===========================================================================
@@ -247,14 +295,25 @@ module tb_top;
   // Byte strobes of writes, other than 0xF only for OP_WRITE_PARTIAL
   logic [3:0] write_strobe = 4'hF;
 
-  // Returns 0 on completion, 1 when a reset ended the transfer
+  // Wait states of the last transfer
+  int unsigned last_waits = 0;
+
+  // The master is reset with the block. It starts nothing while a reset is
+  // on, and drops a transfer that PREADY has not completed at the first edge
+  // that samples rst_n low, unless held is set, when it keeps PSEL and PENABLE
+  // up through the reset.
   task automatic apb(input bit write, input logic [APB_ADDR_W-1:0] address,
                      input logic [31:0] data, output logic [31:0] read_data,
-                     output logic error, input bit idle = 1'b1, output bit aborted);
+                     output logic error, input bit idle = 1'b1, output bit aborted,
+                     input bit held = 1'b0);
     int unsigned waited = 0;
-    aborted = 1'b0;
-    if (idle) begin
+    aborted = in_reset() && !held;
+    if (idle && !aborted) begin
       repeat ($urandom_range(IDLE_MAX)) @(posedge clk);
+      aborted = in_reset() && !held;
+    end
+    if (aborted) begin
+      return;
     end
     psel_drive = 1'b1;
     penable <= 1'b0;
@@ -267,11 +326,11 @@ module tb_top;
     penable <= 1'b1;
     forever begin
       @(posedge clk);
-      if (!rst_n) begin
-        aborted = 1'b1;
+      if (pready) begin
         break;
       end
-      if (pready) begin
+      if (!rst_n && !held) begin
+        aborted = 1'b1;
         break;
       end
       waited++;
@@ -279,6 +338,7 @@ module tb_top;
         $fatal(1, "APB transfer to %05x took more than %0d cycles", address, TRANSFER_LIMIT);
       end
     end
+    last_waits = waited;
     read_data = prdata;
     error = pslverr;
     psel_drive = 1'b0;
@@ -541,19 +601,56 @@ module tb_top;
     end
   endtask
 
-  // The access starts in the first cycle after rst_n rises
-  task automatic read_after_reset();
+  // Registers of the register unit complete with no wait state
+  function automatic bit register_unit(logic [APB_ADDR_W-1:0] address);
+    return address < GLOBAL_END
+        || (address >= ADDR_BAND && address < ADDR_BAND + APB_ADDR_W'(NUM_BANDS) * BAND_STRIDE
+            && (address - ADDR_BAND) % BAND_STRIDE < WINDOWS_OFFSET);
+  endfunction
+
+  // The first access after a reset. A read has its setup sampled at edge
+  // r + 2, the first edge out of reset. A held write is set up at edge r,
+  // while the block is still in reset, and must be decoded at edge r + 2.
+  task automatic access_after_reset();
     logic [31:0] value;
     logic error;
     bit aborted;
-    @(reset_release);
-    apb(1'b0, command_address[APB_ADDR_W-1:0], '0, value, error, 1'b0, aborted);
+    bit held;
+    int done;
+    string what;
+    held = command_op == OP_WRITE_HELD;
+    what = held ? "held write" : "first access";
+    if (held) begin
+      wait (released);
+      if (cycle != release_cycle) begin
+        fail($sformatf("held write after reset to %05x starts %0d cycles late", command_address,
+                       cycle - release_cycle));
+      end
+      apb(1'b1, command_address[APB_ADDR_W-1:0], command_data, value, error, 1'b0, aborted,
+          1'b1);
+      done = 1 + int'(last_waits);
+    end else begin
+      wait (segment == command_segment);
+      if (cycle != reset_end_cycle) begin
+        fail($sformatf("first access after reset to %05x starts %0d cycles late",
+                       command_address, cycle - reset_end_cycle));
+      end
+      apb(1'b0, command_address[APB_ADDR_W-1:0], '0, value, error, 1'b0, aborted);
+      done = 3 + int'(last_waits);
+    end
     if (aborted || error) begin
-      fail($sformatf("first access after reset to %05x: aborted %0d, PSLVERR %0d",
-                     command_address, aborted, error));
-    end else if (((value ^ command_data) & command_mask) != 0) begin
+      fail($sformatf("%s after reset to %05x: aborted %0d, PSLVERR %0d", what, command_address,
+                     aborted, error));
+    end else if (!held && ((value ^ command_data) & command_mask) != 0) begin
       fail($sformatf("first access after reset to %05x: expected %08x (mask %08x), seen %08x",
                      command_address, command_data, command_mask, value));
+    end
+
+    // Both are decoded at edge r + 2 and completed as if set up there
+    if (register_unit(command_address[APB_ADDR_W-1:0]) ? done != 3 : done > 2 + FORWARD_LIMIT)
+    begin
+      fail($sformatf("%s after reset to %05x completed at edge r + %0d", what, command_address,
+                     done));
     end
   endtask
 
@@ -583,9 +680,9 @@ module tb_top;
         ready_pending = '0;
         last_segment = segment;
       end
-      if (more && command_op == OP_READ_AFTER_RESET && command_segment == segment + 1 && !rst_n)
-      begin
-        read_after_reset();
+      if (more && (command_op == OP_READ_AFTER_RESET || command_op == OP_WRITE_HELD)
+          && command_segment == segment + 1 && in_reset()) begin
+        access_after_reset();
         more = next_command();
         continue;
       end
@@ -605,7 +702,7 @@ module tb_top;
         more = 1'b0;
         continue;
       end
-      if (rst_n) begin
+      if (!in_reset()) begin
         service_dumps(aborted);
       end else begin
         @(posedge clk);

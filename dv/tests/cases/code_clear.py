@@ -26,6 +26,11 @@ WATCHED_WORDS = 16
 DOUBLE_WORD = 2222
 SCRUB_PACES = ((40, 3000), (2, 100), (7, 4080), (1, 1000))
 
+# Written while the block is still in reset, with the master holding the
+# transfer, and cleared by a reset of one edge
+IRQ_ENABLE = 0x024
+HELD_ENABLE = 0x000A5A5A
+
 
 def status_address(band):
     return sc.code_control(band, model.CODE_STATUS)
@@ -195,5 +200,23 @@ def build(num_bands):
     for band in range(num_bands):
         scenario.write(time, sc.code_control(band, model.CODE_SCRUB), 0, expect_ok=True)
         scenario.check_words(time + scenario.slack, band, 0, model.CODE_WORDS - 1)
-    scenario.end(time + scenario.slack + 100)
+
+    # A write set up at the first edge with rst_n high takes effect, and a reset
+    # of one edge resets the block whole and restarts the clear
+    time += scenario.slack + 100
+    scenario.reset(time, cycles=12, held_write=(IRQ_ENABLE, HELD_ENABLE))
+    scenario.read(20, IRQ_ENABLE, HELD_ENABLE)
+    scenario.read(21, 0x020, 0, model.MASK32)
+    scenario.reset(100, cycles=1, first_read=IRQ_ENABLE, expected=0, mask=model.MASK32)
+    time = 20
+    for band in range(num_bands):
+        time = refused_during_clear(scenario, time, band)
+    time = 1500
+    for band in range(num_bands):
+        scenario.wait_code_ready(time, band)
+        time += 1
+    time += scenario.slack
+    for band in range(num_bands):
+        scenario.check_words(time, band, 0, model.CODE_WORDS - 1)
+    scenario.end(time + 100)
     return scenario
