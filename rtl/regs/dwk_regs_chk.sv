@@ -79,8 +79,13 @@ module dwk_regs_chk
   assert property (@(posedge clk) pslverr |-> pready)
   else $error("pslverr without pready");
 
+  // A master that is reset two edges before this unit drops its access
+  // phase while the transfer still completes, so PREADY can follow an access
+  // phase by one cycle.
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!checking) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (!checking) pready && !(psel && penable) |-> $past(
+      psel && penable
+  ))
   else $error("pready outside an access phase");
 
   a_no_wait_state :
