@@ -400,7 +400,9 @@ below.
        as 4,096 cycles after the first edge out of reset, which is
        ``r + 4,098``.
      - Only the cycle ``r + 4,097`` is given.
-     - ``top_code_clear_meet`` (READY read at its first cycle after reset)
+     - ``top_ready_start``, ``top_reset_edges`` and ``top_regmap_code_s``
+       (CODE_STATUS read clear when set up in cycle ``r + 4,096`` and set in
+       ``r + 4,097``)
    * - RR-2
      - medium
      - A master that holds its access phase through the reset has it decoded
@@ -408,8 +410,9 @@ below.
        takes effect, against "never completed".
      - The outcome is stated for such a master, and every setup at edges
        ``f + 1`` to ``r + 1`` is decoded at edge ``r + 2``.
-     - ``top_reset_edges`` (a setup at every edge from ``f`` to ``r + 2``,
-       local and forwarded, read and write)
+     - ``top_reset_edges`` (a setup at every edge from ``f - 1`` to
+       ``r + 3``, local and forwarded, read and write, held and dropped) and
+       ``top_code_clear_s`` (a write held through the reset)
    * - RR-3
      - medium
      - A tick at edge ``f + 1`` would raise ``epoch_out`` in cycle ``f + 2``,
@@ -424,9 +427,10 @@ below.
      - Tests, the model and checkers built on the reset acting at once. Bound
        checkers also saw their unit's reset unknown in the first two cycles
        after power-up and checked unknown state.
-     - The tests follow Section 2.4, and every checker holds off while its
-       reset is unknown as well as while it is low.
-     - ``make test`` (every row)
+     - The tests follow Section 2.4, and every checker starts one edge after
+       its unit's first reset edge.
+     - ``make test`` (every row), ``top_reset_edges_random_init`` and the
+       other ``random-init`` rows with the tree started random
    * - RR-5
      - medium
      - The band's copy reaches about 37,000 reset pins in build D, which no
@@ -447,6 +451,24 @@ below.
        cannot be compared with a sampled input.
      - Everything is stated by edges at which ``rst_n`` is sampled.
      - ``top_reset_edges``
+
+   * - RR-8
+     - medium
+     - A master that is reset with the block drops its access phase at edge
+       ``f`` while the register unit, still out of reset, completes the
+       transfer, so PREADY is high in cycle ``f`` outside an access phase.
+     - Allowed and stated in Section 2.4. The checker of the register unit
+       accepts PREADY in the cycle after an access phase.
+     - ``top_reset_acq_s`` (an ACQ_STATUS read waiting when the reset
+       falls)
+   * - RR-9
+     - low
+     - With a reset of one edge, an epoch in the cycle before the reset edge
+       loses its capture to the reset, which the latch checker took for a
+       missed capture.
+     - The checker allows it. Nothing changes in the design.
+     - ``top_reset_edges`` (a reset of one edge with the epoch tick at
+       ``f + 1``)
 
 The review also asked what happens to ``event_in`` around a reset. The
 synchronizer is held high in reset, so a level that is already high when

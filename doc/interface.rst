@@ -34,7 +34,7 @@ Port                  Dir    Width  Description
 ====================  =====  =====  ==============================================
 clk                   in     1      Block clock, also the APB clock
 rst_n                 in     1      Synchronous reset, active low, acting
-                                   two edges late (Section 2.4)
+                                    two edges late (Section 2.4)
 fe_strobe[b]          in     1      Sample strobe of band b
 fe_i[b], fe_q[b]      in     4      Two's complement code c for level 2c + 1
 paddr                 in     20     APB address (bits 1:0 ignored)
@@ -134,6 +134,12 @@ outcome of a reset that meets activity at the ports is listed below.
 ==========================================  ======================================
 Activity                                    Outcome
 ==========================================  ======================================
+APB transfer completing at edge ``f`` or     Completed as usual. A master that is
+``f + 1``                                   reset with the block has dropped PSEL
+                                            by then, so PREADY can be high in
+                                            cycle ``f`` outside an access phase.
+                                            What the transfer wrote is reset at
+                                            edge ``f + 2``
 APB transfer not completed at edge          Not completed while the logic is in
 ``f + 1`` or earlier                        reset. A master that is reset with
                                             the block drops it. A master that

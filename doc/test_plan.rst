@@ -143,17 +143,23 @@ The features and the tests that cover them are listed below.
    * - Retasking
      - ``top_retask``, ``top_retask_base``
    * - Reset under traffic, access after reset, random initial state
-     - ``top_errors_reset``, ``top_errors_reset_random_init``, and every unit
-       testbench
+     - ``top_reset_edges``, ``top_reset_edges_s``,
+       ``top_reset_edges_random_init``, ``top_errors_reset``,
+       ``top_errors_reset_random_init``, and every unit testbench
+   * - Reset tree, delay and upsets
+     - ``common``, ``common_seed7``, ``common_random_init``
 
 2.1 Reset Cases
 ---------------
 
 Each reset case of the interface specification (Section 2.4) is run at the
-top level by the tests listed below. In every top-level test the first tick
-after a reset is sampled at the first edge with ``rst_n`` high, and the
-testbench checks that PREADY, PSLVERR, PRDATA and the timing outputs stay low
-in every cycle of a reset.
+top level by the tests listed below. With ``f`` the first edge at which
+``rst_n`` is sampled low and ``r`` the first at which it is sampled high
+again, every top-level testbench checks PREADY, PSLVERR and PRDATA low in
+cycles ``f + 1`` to ``r`` and ``irq``, ``pps_out`` and ``epoch_out`` low in
+cycles ``f + 2`` to ``r + 1``, with outputs unknown at power-up only before
+those cycles. The first tick after a reset is sampled at edge ``r + 2``, and
+a strobe at edge ``r + 1`` must be ignored.
 
 .. list-table::
    :header-rows: 1
@@ -161,6 +167,18 @@ in every cycle of a reset.
 
    * - Case
      - Tests and outcome checked
+   * - Edges of the reset
+     - ``top_reset_edges``, ``top_reset_edges_s`` and
+       ``top_reset_edges_random_init`` (resets of one, two and six edges in
+       mid-traffic). Every output window of Section 2.4 is checked in every
+       cycle. Reads and writes are set up at each edge from ``f - 1`` to
+       ``r + 3`` (ID, IRQ_ENABLE held through the reset and dropped, and
+       TIME_LO, EPOCH_LO, CODE_STATUS, CODE_SCRUB and the code SRAM window at
+       ``r``, ``r + 1`` and ``r + 2``). Strobes at ``f``, ``f + 1``,
+       ``f + 2``, ``r + 1`` and ``r + 2`` are checked against the sample
+       count and the strobe causes, ``event_in`` across the end of a reset
+       against the event tags, and CODE_STATUS READY at ``r + 4,096`` and
+       ``r + 4,097`` on every band
    * - APB transfer ended by a reset
      - ``top_errors_reset`` (a band dump read, a commit pending),
        ``top_code_clear_s`` and ``top_code_clear_d`` (a window read under
@@ -180,13 +198,21 @@ in every cycle of a reset.
    * - Code SRAM clear
      - ``top_code_clear_s``, ``top_code_clear_d`` and
        ``top_code_clear_random_init`` (a reset 300 samples into the clear).
-       READY rises 4,096 cycles after the second reset, not the first, and
+       READY rises in cycle ``r + 4,097`` of the second reset, not the first, and
        window accesses get PSLVERR until then
    * - Access in the first cycle after the reset
-     - Every reset above ends with an APB read whose setup is sampled at the
-       first edge with ``rst_n`` high: a channel status register
+     - Every reset above ends with an APB read whose setup is sampled at edge
+       ``r + 2``, the first edge out of reset: a channel status register
        (``top_errors_reset``), CODE_STATUS (``top_code_clear_s``) and
-       ACQ_STATUS (``top_reset_acq_s``), each at its reset value
+       ACQ_STATUS (``top_reset_acq_s``), each at its reset value. A register
+       of the register unit completes at edge ``r + 3`` and a forwarded one
+       within 32 cycles
+   * - Transfer held through a reset, and a reset of one edge
+     - ``top_code_clear_s``, ``top_code_clear_d`` and
+       ``top_code_clear_random_init``. An IRQ_ENABLE write set up at edge
+       ``r`` and held through the reset completes at edge ``r + 3`` and reads
+       back. After a reset of one edge IRQ_ENABLE reads 0, window accesses
+       are refused and READY rises again
 
 2.2 Requests That Meet
 ----------------------
@@ -274,11 +300,12 @@ specification states.
        where it was moved. A slew completed in the tick cycle or after it is
        moved at the next boundary
    * - Memory-code start against the rise of READY
-     - ``top_ready_start``. The rise is measured from CODE_STATUS reads set
-       up on every cycle around it, one reset each, and must be cycle 4,095
-       after the first edge with ``rst_n`` high. Starts complete 3 cycles
-       before to 1 cycle after it. A start completed in the cycle before the
-       rise or later is applied, and an earlier one ends with NOT_READY
+     - ``top_ready_start``. CODE_STATUS reads set up in cycles ``r + 4,090``
+       to ``r + 4,096``, one reset each, must read READY clear, and those set
+       up in ``r + 4,097`` to ``r + 4,102`` set, with ``r`` the first edge at
+       which ``rst_n`` is sampled high. Starts complete 3 cycles before to 1
+       cycle after the rise. A start completed in the cycle before the rise
+       or later is applied, and an earlier one ends with NOT_READY
    * - DUMP_READY and LOCK_LOSS cleared against their event
      - ``top_dump_clear``. The setting cycle is measured from reads set up on
        even and on odd cycles after the tick, and W1C writes complete 2 cycles
@@ -685,6 +712,7 @@ with a one-line fault, run against the unit test named below.
    * - ``a_host_wait_count``
      - The arbiter closes while a scrub request waits
      - ``code_sram_wait``
+
 The checker assertions count every cycle that a grant is held back beyond
 what the proof allows, because the unit testbench holds grants back longer
 than the band does. ``dwk_trk_chk`` asserts the proved bound per request on
