@@ -1,3 +1,4 @@
++incdir+rtl/common
 rtl/code/dwk_code_gen_chk.sv
 rtl/code/dwk_code_mem_chk.sv
 rtl/code/dwk_code_window_chk.sv

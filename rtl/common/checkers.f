@@ -1,3 +1,4 @@
++incdir+rtl/common
 rtl/common/dwk_fifo_chk.sv
 rtl/common/dwk_ram_1p_chk.sv
 rtl/common/dwk_ram_2p_chk.sv

@@ -1,3 +1,4 @@
++incdir+rtl/common
 rtl/trk/dwk_trk_chk.sv
 rtl/trk/dwk_trk_queue_chk.sv
 rtl/trk/dwk_trk_seq_chk.sv
