@@ -105,31 +105,16 @@ module tb_acq;
   `include "tb_apb.svh"
 
   // ===========================================================================
-  // Reset as the logic sees it
+  // Ticks as the logic sees them
   // ===========================================================================
-  // The logic takes rst_n two edges late. With rst_n sampled low at edge e,
-  // the APB outputs must be low in cycle e + 1, and irq, pps_out and epoch_out
-  // in cycle e + 2. A strobe at edge e is a tick when rst_n was high at edge
-  // e - 2.
-
-  logic [2:0] rst_n_edges = 3'b111;
+  // A strobe at edge e is a tick when rst_n was high at edge e - 2.
   longint unsigned ticks = 0;
 
   always @(posedge clk) begin
-    rst_n_edges <= {rst_n_edges[1:0], rst_n};
     if (!rst_n_edges[1]) begin
       ticks <= 0;
     end else if (fe_strobe[0]) begin
       ticks <= ticks + 1;
-    end
-    #1;
-    if (!rst_n_edges[1] && {pready, pslverr, prdata} !== '0) begin
-      fail($sformatf("cycle %0d in reset: PREADY %b PSLVERR %b PRDATA %08x", cycle, pready,
-                     pslverr, prdata));
-    end
-    if (!rst_n_edges[2] && {irq, pps_out, epoch_out} !== '0) begin
-      fail($sformatf("cycle %0d in reset: irq %b pps_out %b epoch_out %b", cycle, irq, pps_out,
-                     epoch_out));
     end
   end
 

@@ -75,26 +75,7 @@ module tb_acq_top;
 
   `include "tb_apb.svh"
 
-  // ===========================================================================
-  // Reset as the logic sees it
-  // ===========================================================================
-  // The logic takes rst_n two edges late. With rst_n sampled low at edge e,
-  // the APB outputs must be low in cycle e + 1, and irq, pps_out and epoch_out
-  // in cycle e + 2. The sample source counts ticks with the same delay.
-
-  logic [2:0] rst_n_edges = 3'b111;
-
-  always @(posedge clk) begin
-    rst_n_edges <= {rst_n_edges[1:0], rst_n};
-    #1;
-    if (!rst_n_edges[1] && {pready, pslverr, prdata} !== '0) begin
-      fail($sformatf("in reset: PREADY %b PSLVERR %b PRDATA %08h", pready, pslverr, prdata));
-    end
-    if (!rst_n_edges[2] && {irq, pps_out, epoch_out} !== '0) begin
-      fail($sformatf("in reset: irq %b pps_out %b epoch_out %b", irq, pps_out, epoch_out));
-    end
-  end
-
+  // The sample source counts ticks with the reset as the logic sees it
 `define ACQ_SOURCE_RST_N rst_n_edges[1]
 
   // ===========================================================================

@@ -48,3 +48,6 @@
       .epoch_out(epoch_out),
       .event_in (event_in)
   );
+
+  // Outputs in reset
+  `include "tb_reset_watch.svh"

@@ -44,27 +44,6 @@ module tb_regmap;
   // ===========================================================================
   // Reset
   // ===========================================================================
-  // The logic takes rst_n two edges late. With rst_n sampled low at edge e,
-  // the APB outputs must be low in cycle e + 1, and irq, pps_out and epoch_out
-  // in cycle e + 2.
-
-  logic [2:0] rst_n_edges = 3'b111;
-
-  always @(posedge clk) begin
-    rst_n_edges <= {rst_n_edges[1:0], rst_n};
-    #1;
-    if (!rst_n_edges[1] && {pready, pslverr, prdata} !== '0) begin
-      errors++;
-      $error("cycle %0d in reset: PREADY %b PSLVERR %b PRDATA %08x", cycle, pready, pslverr,
-             prdata);
-    end
-    if (!rst_n_edges[2] && {irq, pps_out, epoch_out} !== '0) begin
-      errors++;
-      $error("cycle %0d in reset: irq %b pps_out %b epoch_out %b", cycle, irq, pps_out,
-             epoch_out);
-    end
-  end
-
   // rst_n is sampled low from the next edge f to edge r - 1 = f + cycles - 1.
   // The C side counts cycles from edge r, and its next transfer is set up at
   // edge r + 2, the first edge out of reset.
