@@ -254,9 +254,10 @@ module tb_top;
     end
   end
 
-  // Outputs during reset. At edge n the outputs of cycle n - 1 are seen, and
-  // rst_n_seen holds rst_n as sampled at edges n - 1 to n - 3. The APB outputs
-  // are low in cycles f + 1 to r and the others in cycles f + 2 to r + 1.
+  // Outputs known once the power-up reset has reached them. At edge n the
+  // outputs of cycle n - 1 are seen, and rst_n_seen holds rst_n as sampled at
+  // edges n - 1 to n - 3. The windows in reset are checked by the shared
+  // reset watch of tb_dut.svh.
   logic [2:0] rst_n_seen = '1;
   bit apb_known = 1'b0;
   bit outputs_known = 1'b0;
@@ -264,17 +265,9 @@ module tb_top;
   always @(posedge clk) begin
     if (!rst_n_seen[1]) begin
       apb_known = 1'b1;
-      if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0) begin
-        fail($sformatf("in reset: pready %b pslverr %b prdata %08x in cycle %0d", pready, pslverr,
-                       prdata, cycle - 1));
-      end
     end
     if (!rst_n_seen[2]) begin
       outputs_known = 1'b1;
-      if (irq !== 1'b0 || pps_out !== 1'b0 || epoch_out !== 1'b0) begin
-        fail($sformatf("in reset: irq %b pps_out %b epoch_out %b in cycle %0d", irq, pps_out,
-                       epoch_out, cycle - 1));
-      end
     end
 
     // Unknown only before the power-up reset has reached them
