@@ -498,10 +498,10 @@ The results of ``make coverage`` are listed below.
      - Measured
    * - Line points of the RTL
      - 90 %
-     - 97.1 % (1,181 of 1,216)
+     - 97.1 % (1,186 of 1,221)
    * - Branch points of the RTL
      - 90 %
-     - 99.4 % (1,173 of 1,180)
+     - 99.4 % (1,175 of 1,182)
    * - Cover points reached
      - every one
      - 3 of 3
@@ -516,7 +516,10 @@ same machine.
 On the same machine at a low load, ``make coverage`` took 13 minutes with
 ``JOBS=8`` within a clean-clone run of ``.ci/run`` that took 34 minutes in
 all. A clean-clone run of ``.ci/run`` pinned to two cores (``JOBS=2``) of
-the final test list took 92 minutes, of which ``make coverage`` took 27.
+the test list before the reset rows took 92 minutes, of which ``make
+coverage`` took 27. A clean-clone run with ``JOBS=8`` of the final list, with
+one core taken by a gate-level run, took 50 minutes, of which ``make
+coverage`` took 17.
 
 A testbench task that can write one input twice in a time step writes a copy
 instead, and a process of its own passes the copy on. Verilator keeps the
