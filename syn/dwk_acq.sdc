@@ -28,6 +28,7 @@ set_input_delay  -clock clk -min 0.30        [all_inputs -no_clocks]
 # it takes the delay of one launch and one gate, not half the period
 set reset_delay 1.00
 set_input_delay  -clock clk -max $reset_delay [get_ports rst_n]
+
 set_output_delay -clock clk -max $unit_delay [all_outputs]
 set_output_delay -clock clk -min -0.20       [all_outputs]
 
