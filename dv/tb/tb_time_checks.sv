@@ -80,7 +80,6 @@ module tb_time_checks
   longint unsigned first_low_edge = 0;
   longint unsigned release_edge = 0;
   bit block_reset = 1'b1;
-  bit expect_apb_quiet = 1'b0;
 
   function automatic void fail(string message);
     errors++;
@@ -624,8 +623,9 @@ module tb_time_checks
   always @(posedge clk) begin
     edge_count++;
 
-    // Outputs of the cycle that ended here, known one cycle after the first low
-    // rst_n for APB and two cycles after it for the others
+    // Timing outputs of the cycle that ended here, known two cycles after the
+    // first low rst_n. The APB outputs in reset are checked by the reset watch
+    // of tb_dut.svh.
     if (first_low_edge != 0 && edge_count >= first_low_edge + 3) begin
       if (pps_out !== expect_pps) begin
         fail($sformatf("pps_out %b in cycle %0d, expected %b (sample %0d phase %0d)", pps_out,
@@ -646,14 +646,8 @@ module tb_time_checks
         fail($sformatf("irq %b in cycle %0d with no cause enabled", irq, edge_count - 1));
       end
     end
-    if (first_low_edge != 0 && edge_count >= first_low_edge + 2 && expect_apb_quiet
-        && (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0)) begin
-      fail($sformatf("in reset: pready %b pslverr %b prdata %08x in cycle %0d", pready, pslverr,
-                     prdata, edge_count - 1));
-    end
 
     // Reset as the block sees it, rst_n of two edges before
-    expect_apb_quiet = rst_history[0] === 1'b0;
     block_reset = rst_history[1] !== 1'b1;
     rst_history = {rst_history[0], rst_n};
     if (rst_n === 1'b0 && first_low_edge == 0) begin
