@@ -312,8 +312,8 @@ operator, and left the table. The script was corrected and M50 drawn.
    * - M50
      - fe
      - data
-     - ``assign output_i = sum_i + ((position == POSITION_W'(MIDDLE)) ? single_i : double_i);``
-     - ``assign output_i = sum_i - ((position == POSITION_W'(MIDDLE)) ? single_i : double_i);``
+     - ``assign output_i = sum_i + (at_middle ? pair_single_i : pair_double_i);``
+     - ``assign output_i = sum_i - (at_middle ? pair_single_i : pair_double_i);``
      - test ``fe``
 
 4. Survivors

@@ -9,6 +9,9 @@ module dwk_fe_acq_chk
     input logic              rst_n,
     input logic              tick,
     input logic [       3:0] position,
+    input logic              at_first,
+    input logic              at_middle,
+    input logic              at_last,
     input logic              dec_valid,
     input logic              dec_first,
     input logic [TIME_W-1:0] dec_t_first,
@@ -35,6 +38,12 @@ module dwk_fe_acq_chk
   a_position_range :
   assert property (@(posedge clk) disable iff (!checking) position < 4'd15)
   else $error("decimator position %0d out of range", position);
+
+  a_position_flags :
+  assert property (@(posedge clk) disable iff (!checking)
+                   at_first == (position == 4'd0) && at_middle == (position == 4'd7) &&
+                   at_last == (position == 4'd14))
+  else $error("decimator position flags disagree with position %0d", position);
 
   a_output_after_tick :
   assert property (@(posedge clk) disable iff (!checking) dec_valid |-> $past(tick))
