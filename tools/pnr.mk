@@ -32,7 +32,10 @@ pnr_eq_dir    = $(PNR_DIR)/$(1)/eq
         $(addprefix pnr-flow-,$(DWK_RUNS)) $(addprefix pnr-check-,$(DWK_RUNS)) \
         $(addprefix pnr-eq-,$(DWK_RUNS)) gls gls-files gls-reset gls-track
 
+# Every layout run, then both gate-level runs on the reduced top level's netlist
 pnr: $(addprefix pnr-,$(DWK_RUNS))
+	$(MAKE) --no-print-directory gls-reset
+	$(MAKE) --no-print-directory gls-track
 
 check-pnr-tools:
 	@$(call need,gatesyn)
