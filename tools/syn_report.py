@@ -159,18 +159,55 @@ def parse_paths(path):
 # ==============================================================================
 
 
-def parse_estimate(path):
-    pattern = (
-        r"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
-        r"the clock of ([\d.]+) ns is (met with ([\d.]+) ns to spare|missed by ([\d.]+) ns)"
-    )
+def parse_estimate(path, period):
+    """Slack of the estimate at a given clock, or the period a speed build reaches"""
+    prefix = r"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+    given = prefix + r"the clock of ([\d.]+) ns is (met with ([\d.]+) ns to spare|missed by ([\d.]+) ns)"
+    reached = prefix + r"the period comes to ([\d.]+) ns under a clock of ([\d.]+) ns"
     for line in path.read_text().splitlines():
-        match = re.match(pattern, line)
+        match = re.match(given, line)
         if match:
+            clock = float(match.group(4))
             if match.group(6) is not None:
-                return float(match.group(6))
-            return -float(match.group(7))
-    raise ReportError(f"{path}: no FLOW-040 note")
+                estimate = {"slack": float(match.group(6)), "met": True}
+            else:
+                estimate = {"slack": -float(match.group(7)), "met": False}
+            break
+        match = re.match(reached, line)
+        if match:
+            clock = float(match.group(5))
+            reached_period = float(match.group(4))
+            # The note gives two decimals, so a period equal to the clock there may miss it
+            estimate = {"period": reached_period, "met": reached_period < clock}
+            break
+    else:
+        raise ReportError(f"{path}: no FLOW-040 note")
+    if abs(clock - float(period)) > 0.005:
+        raise ReportError(f"{path}: FLOW-040 times a clock of {clock} ns, not {period} ns")
+    return estimate
+
+
+# ==============================================================================
+# Slacks at the clock of the constraints
+# ==============================================================================
+
+SLACK_PATTERNS = {"worst_slack": r"worst slack (-?[\d.]+)", "total_negative_slack": r"tns (-?[\d.]+)"}
+
+
+def parse_slacks(path):
+    slacks = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        for key, pattern in SLACK_PATTERNS.items():
+            match = re.fullmatch(pattern, line)
+            if match:
+                slacks[key] = float(match.group(1))
+                break
+        else:
+            fail(path, number, line, "line not understood")
+    missing = set(SLACK_PATTERNS) - set(slacks)
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(sorted(missing))}")
+    return slacks
 
 
 # ==============================================================================
@@ -182,8 +219,12 @@ def short(name):
     return re.sub(r"\$_\w+_/", "/", name)
 
 
-def write_summary(args, results, usage, units, estimate, absent):
+def write_summary(args, results, slacks, usage, units, estimate, absent):
     cells, area = usage["total"]
+    if "period" in estimate:
+        estimate_line = f"  {'estimated period (ns)':<28} {estimate['period']:.2f}"
+    else:
+        estimate_line = f"  {'slack by layout estimate (ns)':<28} {estimate['slack']:.2f}"
     lines = [
         f"Synthesis of {args.top} at the slow corner",
         "",
@@ -197,9 +238,9 @@ def write_summary(args, results, usage, units, estimate, absent):
         f"  {'area, SRAM macros (um2)':<28} {usage['macro_area']:.0f}",
         f"  {'area, standard cells (um2)':<28} {area - usage['macro_area']:.0f}",
         f"  {'area, registers (um2)':<28} {usage['sequential_area']:.0f}",
-        f"  {'worst slack (ns)':<28} {results['worst_slack']}",
-        f"  {'total negative slack (ns)':<28} {results['total_negative_slack']}",
-        f"  {'slack by layout estimate (ns)':<28} {estimate:.2f}",
+        f"  {'worst slack (ns)':<28} {slacks['worst_slack']:.4f}",
+        f"  {'total negative slack (ns)':<28} {slacks['total_negative_slack']:.4f}",
+        estimate_line,
         "",
         "Worst path ending in each unit (ideal clock, wires by fan-out)",
         f"  {'unit':<26} {'slack':>8} {'depth':>6}  start -> end",
@@ -217,14 +258,18 @@ def write_summary(args, results, usage, units, estimate, absent):
         lines.append(f"FAIL  no timed path for {', '.join(absent)}")
     if failing:
         lines.append(f"FAIL  setup missed in {', '.join(failing)}")
-    if estimate < 0:
-        lines.append(f"FAIL  layout estimate misses the clock by {-estimate:.2f} ns")
-    if not absent and not failing and estimate >= 0:
+    negative = slacks["worst_slack"] < 0 or slacks["total_negative_slack"] < 0
+    if negative:
+        lines.append("FAIL  negative slack in the design")
+    if not estimate["met"]:
+        lines.append("FAIL  layout estimate misses the clock")
+    passed = not absent and not failing and not negative and estimate["met"]
+    if passed:
         lines.append("PASS  setup met in every unit and by the layout estimate")
     text = "\n".join(lines) + "\n"
     args.output.write_text(text)
     sys.stdout.write(text)
-    return not failing and not absent and estimate >= 0
+    return passed
 
 
 def main():
@@ -242,13 +287,14 @@ def main():
         results = parse_results(args.dir / "results.txt")
         usage = parse_cells(args.dir / "cells.txt")
         units = parse_paths(args.dir / "unit_paths.txt")
-        estimate = parse_estimate(args.log)
+        slacks = parse_slacks(args.dir / "slacks.txt")
+        estimate = parse_estimate(args.log, args.period)
         absent = [unit for unit in args.units.split() if unit not in units]
     except (OSError, ReportError) as error:
         args.output.unlink(missing_ok=True)
         sys.exit(f"synthesis report: {error}")
 
-    sys.exit(0 if write_summary(args, results, usage, units, estimate, absent) else 1)
+    sys.exit(0 if write_summary(args, results, slacks, usage, units, estimate, absent) else 1)
 
 
 if __name__ == "__main__":

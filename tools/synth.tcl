@@ -19,7 +19,11 @@ set_reset_inputs rst_n
 
 read_sdc $sdc_file
 
-synthesize
+# Build for speed, because the wire loads of the reports below are heavier
+# than those of the layout estimate that a build for the clock stops at. The
+# goal frees the period, so every report is timed at the clock of the
+# constraints (-as_given).
+synthesize -goal speed
 
 # ==============================================================================
 # Reports
@@ -39,6 +43,8 @@ if {$unit_list ne ""} {
 }
 
 report_results > $out_dir/results.txt
+report_worst_slack -as_given -digits 4 > $out_dir/slacks.txt
+report_tns -as_given -digits 4 >> $out_dir/slacks.txt
 report_cell_usage > $out_dir/cells.txt
 
 # Worst path ending in each unit, then at the outputs
@@ -50,7 +56,7 @@ foreach unit $units {
   close $handle
   set ends [get_cells -quiet $unit.*]
   if {[llength $ends] > 0} {
-    report_checks -to $ends >> $paths
+    report_checks -as_given -to $ends >> $paths
   }
 }
 
@@ -60,19 +66,19 @@ if {[llength $tree] > 0} {
   set handle [open $paths a]
   puts $handle "== unit reset"
   close $handle
-  report_checks -from $tree >> $paths
+  report_checks -as_given -from $tree >> $paths
 }
 
 set handle [open $paths a]
 puts $handle "== unit outputs"
 close $handle
-report_checks -to [all_outputs] >> $paths
+report_checks -as_given -to [all_outputs] >> $paths
 
 # Worst path of the whole design, so that a path ending outside every unit
 # is reported too
 set handle [open $paths a]
 puts $handle "== unit design"
 close $handle
-report_checks >> $paths
+report_checks -as_given >> $paths
 
 write_netlist $out_dir/$top.v
