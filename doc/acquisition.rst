@@ -474,11 +474,9 @@ the 40 signal trials, and 33 of them pass a threshold of 7.38.
 Synthesized alone at the slow corner (``make synth-acq``), the engine grew
 from 311,519 cells and 5,905,339 um2 to 337,416 cells and 6,334,118 um2, of
 which 621,073 um2 are SRAM macros before and after. The change adds 25,897
-cells, 4,695 of them registers, and 428,779 um2 (7.3 %). In that run the power unit and
-the peak search meet 10.861 ns with 0.41 ns and 0.05 ns to spare.
-
-In the full design of build D (``make synth``, 879,932 cells), the worst path
-ending in the engine (``u_acq``) meets the clock with 0.14 ns to spare, in
-the quarter cell sums of the power unit. The worst paths of units that the
-change does not touch moved by up to 2 ns between runs, so these margins are
-those of one run each.
+cells, 4,695 of them registers, and 428,779 um2 (7.3 %), both builds made
+for the clock. Built for speed, as ``make synth-acq`` now builds it, the
+engine has 346,414 cells and 6,414,832 um2, and its power unit and peak
+search meet 10.861 ns with 1.86 ns and 2.57 ns to spare. In the full design
+of build D (``make synth``), the worst path ending in the engine meets the
+clock with 1.46 ns to spare.
