@@ -18,7 +18,7 @@ def fail(path, number, line, why):
 
 
 # ==============================================================================
-# report_results
+# report_results and the slacks
 # ==============================================================================
 
 RESULT_PATTERNS = {
@@ -32,23 +32,26 @@ RESULT_PATTERNS = {
 }
 RESULT_NOTES = (r"# generated-by: .*", r"slacks are by ideal clocks .*")
 
+# Worst and total negative slack at the clock of the constraints
+SLACK_PATTERNS = {"worst_slack": r"worst slack (-?[\d.]+)", "total_negative_slack": r"tns (-?[\d.]+)"}
 
-def parse_results(path):
-    results = {}
+
+def parse_figures(path, patterns, notes=()):
+    figures = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
-        if any(re.fullmatch(note, line) for note in RESULT_NOTES):
+        if any(re.fullmatch(note, line) for note in notes):
             continue
-        for key, pattern in RESULT_PATTERNS.items():
+        for key, pattern in patterns.items():
             match = re.fullmatch(pattern, line)
             if match:
-                results[key] = match.group(1)
+                figures[key] = match.group(1)
                 break
         else:
             fail(path, number, line, "line not understood")
-    missing = set(RESULT_PATTERNS) - set(results)
+    missing = set(patterns) - set(figures)
     if missing:
         raise ReportError(f"{path}: no {', '.join(sorted(missing))}")
-    return results
+    return figures
 
 
 # ==============================================================================
@@ -188,29 +191,6 @@ def parse_estimate(path, period):
 
 
 # ==============================================================================
-# Slacks at the clock of the constraints
-# ==============================================================================
-
-SLACK_PATTERNS = {"worst_slack": r"worst slack (-?[\d.]+)", "total_negative_slack": r"tns (-?[\d.]+)"}
-
-
-def parse_slacks(path):
-    slacks = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        for key, pattern in SLACK_PATTERNS.items():
-            match = re.fullmatch(pattern, line)
-            if match:
-                slacks[key] = float(match.group(1))
-                break
-        else:
-            fail(path, number, line, "line not understood")
-    missing = set(SLACK_PATTERNS) - set(slacks)
-    if missing:
-        raise ReportError(f"{path}: no {', '.join(sorted(missing))}")
-    return slacks
-
-
-# ==============================================================================
 # Summary
 # ==============================================================================
 
@@ -284,10 +264,11 @@ def main():
     args = parser.parse_args()
 
     try:
-        results = parse_results(args.dir / "results.txt")
+        results = parse_figures(args.dir / "results.txt", RESULT_PATTERNS, RESULT_NOTES)
         usage = parse_cells(args.dir / "cells.txt")
         units = parse_paths(args.dir / "unit_paths.txt")
-        slacks = parse_slacks(args.dir / "slacks.txt")
+        slacks = {key: float(value) for key, value in
+                  parse_figures(args.dir / "slacks.txt", SLACK_PATTERNS).items()}
         estimate = parse_estimate(args.log, args.period)
         absent = [unit for unit in args.units.split() if unit not in units]
     except (OSError, ReportError) as error:
