@@ -498,7 +498,7 @@ The results of ``make coverage`` are listed below.
      - Measured
    * - Line points of the RTL
      - 90 %
-     - 97.1 % (1,186 of 1,221)
+     - 97.1 % (1,188 of 1,223)
    * - Branch points of the RTL
      - 90 %
      - 99.4 % (1,175 of 1,182)
