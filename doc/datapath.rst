@@ -234,7 +234,8 @@ A stop or a restart at a boundary still moves a waiting slew into ``X``. On a
 channel that becomes IDLE, ``X`` runs down with the samples as in RUN, and
 SLEW[25] and CH_STATUS[8] read in progress until it is zero. On a channel that
 becomes ARMED, ``X`` is held until the start sample clears it, and they read
-in progress until then.
+in progress until then. A stop or a late start of an ARMED channel leaves ``X``
+held, so they read in progress until the next start sample clears it.
 
 3.4 Pending and Active Words
 ----------------------------
