@@ -163,31 +163,23 @@ def parse_paths(path):
 
 
 def parse_estimate(path, period):
-    """Slack of the estimate at a given clock, or the period a speed build reaches"""
-    prefix = r"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
-    given = prefix + r"the clock of ([\d.]+) ns is (met with ([\d.]+) ns to spare|missed by ([\d.]+) ns)"
-    reached = prefix + r"the period comes to ([\d.]+) ns under a clock of ([\d.]+) ns"
+    """Period that the layout estimate of the speed build reaches"""
+    pattern = (
+        r"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+        r"the period comes to ([\d.]+) ns under a clock of ([\d.]+) ns"
+    )
     for line in path.read_text().splitlines():
-        match = re.match(given, line)
+        match = re.match(pattern, line)
         if match:
-            clock = float(match.group(4))
-            if match.group(6) is not None:
-                estimate = {"slack": float(match.group(6)), "met": True}
-            else:
-                estimate = {"slack": -float(match.group(7)), "met": False}
-            break
-        match = re.match(reached, line)
-        if match:
-            clock = float(match.group(5))
-            reached_period = float(match.group(4))
-            # The note gives two decimals, so a period equal to the clock there may miss it
-            estimate = {"period": reached_period, "met": reached_period < clock}
             break
     else:
-        raise ReportError(f"{path}: no FLOW-040 note")
+        raise ReportError(f"{path}: no FLOW-040 note of the period reached")
+    reached, clock = float(match.group(4)), float(match.group(5))
     if abs(clock - float(period)) > 0.005:
         raise ReportError(f"{path}: FLOW-040 times a clock of {clock} ns, not {period} ns")
-    return estimate
+
+    # The note gives two decimals, so a period equal to the clock there may miss it
+    return {"period": reached, "met": reached < clock}
 
 
 # ==============================================================================
@@ -201,10 +193,6 @@ def short(name):
 
 def write_summary(args, results, slacks, usage, units, estimate, absent):
     cells, area = usage["total"]
-    if "period" in estimate:
-        estimate_line = f"  {'estimated period (ns)':<28} {estimate['period']:.2f}"
-    else:
-        estimate_line = f"  {'slack by layout estimate (ns)':<28} {estimate['slack']:.2f}"
     lines = [
         f"Synthesis of {args.top} at the slow corner",
         "",
@@ -220,7 +208,7 @@ def write_summary(args, results, slacks, usage, units, estimate, absent):
         f"  {'area, registers (um2)':<28} {usage['sequential_area']:.0f}",
         f"  {'worst slack (ns)':<28} {slacks['worst_slack']:.4f}",
         f"  {'total negative slack (ns)':<28} {slacks['total_negative_slack']:.4f}",
-        estimate_line,
+        f"  {'estimated period (ns)':<28} {estimate['period']:.2f}",
         "",
         "Worst path ending in each unit (ideal clock, wires by fan-out)",
         f"  {'unit':<26} {'slack':>8} {'depth':>6}  start -> end",
